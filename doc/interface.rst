@@ -1,0 +1,662 @@
+Exuma-RTU interface specification
+=================================
+
+Exuma-RTU walks a two-level bounding volume hierarchy for rays sent by a
+shader. Rays arrive on a request stream, the unit reads nodes, triangles and
+instance records through an AXI4 master, and every accepted ray leaves exactly
+one final response on the response stream. Non-opaque triangles and
+procedural primitives are handed back to the shader as candidates, and the
+shader answers each one on the resume stream. Software sets the memory window
+and reads the error log through APB4.
+
+This document is the reference for verification. Everything that can be seen
+at the ports and registers is stated here, including the order of every
+floating-point operation, so a reference model written from it matches the
+hardware bit for bit.
+
+Clock and reset
+---------------
+
+The unit has one clock (``clk``, 384 MHz) and one active-low asynchronous
+reset (``rst_n``). While ``rst_n`` is low every valid and ready output and
+``PREADY`` are low, so no port accepts a transfer during reset. At the first
+rising edge with ``rst_n`` high the ready outputs rise: a transfer presented
+in the first cycle after reset is accepted at the next edge. No structure
+needs an initialization sweep.
+
+A reset abandons every transaction in flight. The AXI4 slave must be reset
+together with the unit, because responses to abandoned reads and writes would
+otherwise arrive at a unit that has no record of them. Registers return to
+their reset values, the error log is emptied and every slot is free.
+
+Ports
+-----
+
+The top level is ``xrt_top``. Its parameter ``CFG`` is one ``xrt_cfg_t``
+configuration struct, and every payload is a type parameter whose default is
+the struct of the same name in ``xrt_pkg``.
+
+========================  =====  ===========  ===================================
+Port group                Dir    Protocol     Payload
+========================  =====  ===========  ===================================
+``ray_*``                 in     valid/ready  ``ray_req_t``
+``resume_*``              in     valid/ready  ``resume_t``
+``resp_*``                out    valid/ready  ``resp_t``
+``axi_req``, ``axi_rsp``  out/in AXI4         ``axi_req_t``, ``axi_rsp_t``
+``apb_req``, ``apb_rsp``  in/out APB4         ``apb_req_t``, ``apb_rsp_t``
+``irq``                   out    level        error log not empty, enabled
+========================  =====  ===========  ===================================
+
+A transfer happens on a rising edge where valid and ready are both high. A
+valid output stays high with a stable payload until it is accepted. The unit
+never waits for ``resp_ready`` before it accepts a resume command, because
+resume commands have their own stream.
+
+Ray request
+~~~~~~~~~~~
+
+=============  ======  ==============================================
+Field          Bits    Meaning
+=============  ======  ==============================================
+``origin``     3x32    FP32 x, y, z (element 0 is x)
+``dir``        3x32    FP32 direction, need not be normalized
+``tmin``       32      FP32 start of the interval
+``tmax``       32      FP32 end of the interval
+``flags``      16      ray flags
+``mask``       8       instance inclusion mask
+``tlas_root``  32      child reference of the root of the walk
+``tag``        16      returned unchanged in the final response
+=============  ======  ==============================================
+
+Ray flags:
+
+===  ==========================  ==================================================
+Bit  Name                        Effect
+===  ==========================  ==================================================
+0    FORCE_OPAQUE                every triangle is opaque
+1    FORCE_NON_OPAQUE            every triangle is non-opaque
+2    TERMINATE_ON_FIRST_HIT      the ray ends at its first committed hit
+3    CULL_BACK_FACING            back-facing triangles are missed
+4    CULL_FRONT_FACING           front-facing triangles are missed
+5    CULL_OPAQUE                 opaque triangles are missed
+6    CULL_NON_OPAQUE             non-opaque triangles are missed
+7    SKIP_TRIANGLES              triangle leaves are never visited
+8    SKIP_PROCEDURAL             procedural leaves are never visited
+===  ==========================  ==================================================
+
+Bits 15:9 are reserved and must be zero. A ray with a reserved bit set, with
+more than one of bits 0, 1, 5 and 6, with bits 3 and 4 both set, with bits 7
+and 8 both set, or with bit 7 together with bit 3 or 4 is retired with
+BAD_FLAGS.
+
+The opacity of a triangle is
+decided in this order, each step overriding the one before: the triangle's
+own opaque bit, the instance's force flags (FORCE_OPAQUE wins when an
+instance sets both), and the ray's force flags. The cull flags then act on
+the final opacity.
+
+Resume command
+~~~~~~~~~~~~~~
+
+==========  =====  ====================================================
+Field       Bits   Meaning
+==========  =====  ====================================================
+``handle``  12     slot (11:4) and candidate sequence number (3:0)
+``cmd``     2      0 accept, 1 ignore, 2 end (3 is treated as ignore)
+``t``       32     FP32 hit distance, used by a procedural accept only
+==========  =====  ====================================================
+
+Response
+~~~~~~~~
+
+==========  =====  ==============================================================
+Field       Bits   Meaning
+==========  =====  ==============================================================
+``kind``    1      0 final response, 1 candidate
+``tag``     16     the ray's tag
+``handle``  12     slot and sequence number (a candidate's handle is what a resume
+                   must quote; in a final response it is informational, and it is
+                   zero for a ray retired at intake)
+``status``  4      status code, see below
+``hit``     1      the hit fields are valid
+``fields``  see    ``t``, ``u``, ``v``, ``prim_id``, ``prim_kind``, ``front_face``,
+                   ``inst_valid``, ``inst_id`` (30 bits), ``user_id`` (24 bits)
+==========  =====  ==============================================================
+
+A final response with status HIT carries the closest committed hit. Every
+other final response has ``hit`` = 0 and all fields zero. A candidate has
+``hit`` = 1. A triangle candidate carries its own t, u, v, primitive ID and
+facing. A procedural candidate carries ``prim_kind`` = 1, ``prim_id`` = the
+primitive index from the reference (bits 29:0), ``t`` = the ray's current
+closest distance (the committed hit's t, or tmax), and zero u, v and facing.
+``inst_valid``, ``inst_id`` and ``user_id`` describe the instance the hit or
+candidate was found under, and are zero for a hit reached without an
+instance.
+
+Status codes
+~~~~~~~~~~~~
+
+====  ================  ========================================================
+Code  Name              Cause
+====  ================  ========================================================
+0     HIT               the ray ended with a committed hit
+1     MISS              the ray ended without a hit
+2     BAD_ORIGIN        an origin component is NaN or infinite
+3     BAD_DIRECTION     a direction component is NaN or infinite
+4     ZERO_DIRECTION    every direction component is zero
+5     BAD_INTERVAL      tmin or tmax NaN, tmin < 0, tmin > tmax, or tmin = +inf
+6     BAD_FLAGS         reserved or contradictory ray flags
+7     MASK_ZERO         ray mask is zero (no hit is possible)
+8     VISIT_LIMIT       the next node visit would exceed VISIT_LIMIT
+9     WINDOW            a node, leaf or record line lies outside the window
+10    NESTED_INSTANCE   an instance reference was reached below an instance
+11    AXI_READ          an error response on a line the ray was waiting for
+12    AXI_WRITE         an error response on a spill write of the ray
+13    STACK_OVERFLOW    the ray's stack would exceed its limit
+14    BAD_MATRIX        logged only: an instance was rejected by the matrix check
+15    BAD_RESUME        logged only: a resume command for no waiting candidate
+====  ================  ========================================================
+
+Codes 2 to 7 are decided at intake, in that order of precedence, and the ray
+is retired at once without taking a slot. Codes 8 to 13 end a ray that was
+accepted; the other rays are never affected. A ray that ends with an error
+code has no hit fields, even if it had committed one.
+
+AXI4 master
+~~~~~~~~~~~
+
+The data bus is 256 bits, addresses are 48 bits and IDs are 8 bits.
+
+==================  ======  ======  ====  =====  =============================
+Transfer            ID      Length  Size  Burst  Address
+==================  ======  ======  ====  =====  =============================
+node line read      0-127   4       32 B  INCR   base + line x 128
+stack fill read     0x80    1       32 B  INCR   spill base + slot x 1024 + block x 32
+stack spill write   0x00    1       32 B  INCR   spill base + slot x 1024 + block x 32
+==================  ======  ======  ====  =====  =============================
+
+``ARCACHE`` and ``AWCACHE`` are 0011, the protection bits are 000, ``WSTRB``
+is all ones and ``WLAST`` is set. A node read's ID is the miss register that
+owns it. At most 128 node reads are outstanding, and an ID is not reused
+until the last beat of its previous burst has arrived. Beats of different
+bursts may arrive interleaved and in any order between IDs. Fill reads and
+spill writes use one ID each, so their responses return in issue order.
+``RREADY`` and ``BREADY`` are high whenever the unit is out of reset.
+
+Every address the unit issues lies in the window, with the whole transfer
+inside it. An ``RRESP`` or ``BRESP`` other than OKAY is an error. An error on
+any beat of a node read ends every ray waiting for that line with AXI_READ,
+and nothing of that line is cached. An error on a spill write ends its ray
+with AXI_WRITE at the ray's next step, or is only logged if the ray has
+already ended.
+
+AW and W of one spill are presented independently, and neither waits for
+the other's ready.
+
+Memory formats
+--------------
+
+All structures are little-endian and live in one window
+[``WINDOW_BASE``, ``WINDOW_LIMIT``) of the AXI address space. Offsets count
+from the window base.
+
+Child reference
+~~~~~~~~~~~~~~~
+
+A child reference is 32 bits with its type in bits 31:30.
+
+====  ===============  ==========================================  ==============================
+Type  Name             Bits 29:0                                   Memory
+====  ===============  ==========================================  ==============================
+0     internal node    offset in 128-byte units                    one line
+1     triangle leaf    count - 1 in 29:28, offset in 128-byte      ceil(count / 2) lines, two
+                       units in 27:0                               triangles each
+2     procedural leaf  primitive index                             none
+3     instance leaf    offset in 64-byte units                     half a line
+====  ===============  ==========================================  ==============================
+
+A line is legal only when its 128 bytes lie inside the window, that is when
+its line number (the offset in 128-byte units, plus the line index within a
+triangle leaf, or the instance offset divided by two) is below
+(``WINDOW_LIMIT`` - ``WINDOW_BASE``) / 128. A reference to a line outside the
+window ends the ray with WINDOW when it is visited, and no read is issued.
+
+Internal node (128 bytes)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======  ============================  =========================
+Bytes   Content                       Type
+======  ============================  =========================
+0-15    lo x of children 0-3          FP32 x 4
+16-31   lo y of children 0-3          FP32 x 4
+32-47   lo z of children 0-3          FP32 x 4
+48-63   hi x of children 0-3          FP32 x 4
+64-79   hi y of children 0-3          FP32 x 4
+80-95   hi z of children 0-3          FP32 x 4
+96-111  references of children 0-3    32-bit x 4
+112-127 reserved, ignored
+======  ============================  =========================
+
+An unused child has lo = +inf and hi = -inf on every axis, which the box test
+never enters. Its reference is never read.
+
+Triangle line (128 bytes)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A triangle leaf of n triangles occupies ceil(n / 2) consecutive lines.
+Triangle 2k + i of the leaf is slot i (bytes 64i to 64i + 63) of line k.
+A slot past the leaf's count is ignored.
+
+======  =====================  ===================================
+Bytes   Content                Type
+======  =====================  ===================================
+0-11    vertex 0 x, y, z       FP32 x 3
+12-23   vertex 1               FP32 x 3
+24-35   vertex 2               FP32 x 3
+36-39   primitive ID           32-bit, returned in hits
+40-43   geometry flags         bit 0 opaque, other bits ignored
+44-63   reserved, ignored
+======  =====================  ===================================
+
+Instance record (64 bytes)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======  ========================  ============================================
+Bytes   Content                   Type
+======  ========================  ============================================
+0-47    object-from-world matrix  FP32 x 12, row-major 3x4 (m00 m01 m02 m03 m10 ...)
+48-51   BLAS root                 child reference
+52      instance mask             8 bits
+53      instance flags            bit 0 force opaque, bit 1 force non-opaque,
+                                  bit 2 disable culling, bit 3 flip facing
+54-55   reserved, ignored
+56-58   user ID                   24 bits
+59-63   reserved, ignored
+======  ========================  ============================================
+
+The instance index reported in hits (``inst_id``) is the record's offset in
+64-byte units, that is bits 29:0 of the instance reference.
+
+Spill block
+~~~~~~~~~~~
+
+A ray's stack entries that do not fit on chip are written to memory in blocks
+of eight. Entry ``8 x block + i`` (counting from the bottom of the stack) is
+the 32-bit child reference at bytes ``4i`` to ``4i + 3`` of block ``block``,
+at spill base + slot x 1024 + block x 32. Each slot owns 1 KB, so a stack
+holds at most 256 entries.
+
+AXI beat b of a line carries bytes 32b to 32b + 31, and byte k of a beat is
+data bits 8k + 7 to 8k.
+
+Arithmetic
+----------
+
+Number formats
+~~~~~~~~~~~~~~
+
+FP32 arithmetic is IEEE 754 binary32 with round to nearest even and gradual
+underflow, as C float computes it in the default floating-point environment
+with contraction off. Every NaN result is the quiet NaN 0x7FC00000. There is
+no fused multiply-add.
+
+The extended format (XF) has a sign, a 10-bit exponent with bias 511 and a
+24-bit significand with a hidden bit (23 stored fraction bits). Exponent 0 is
+zero and exponent 1023 is infinity or NaN. XF has no subnormals. Results are
+rounded to nearest even to 24 bits. A rounded magnitude of 2^512 or more
+becomes infinity, and a rounded magnitude below 2^-510 becomes a zero of the
+result's sign. Every NaN result is the quiet NaN. Conversion from FP32 to XF
+is exact for every FP32 value, subnormals included. Conversion from XF to
+FP32 rounds to nearest even with FP32's subnormals and overflow.
+
+We write ``+``, ``-`` and ``x`` for FP32 operations, ``X(a)`` for the exact
+conversion to XF, ``x+``, ``x-`` and ``xx`` for XF operations, ``F(a)`` for the
+conversion of an XF value to FP32, ``rcpx(a)`` for 1/a of an FP32 value
+correctly rounded to XF, and ``rcpf(a)`` for the same rounded to FP32.
+Reciprocals of ±0 are ±infinity and reciprocals of ±infinity are ±0.
+Comparisons are IEEE comparisons: -0 equals +0 and any comparison with a NaN
+is false. Parentheses give the order of evaluation.
+
+Per-ray constants
+~~~~~~~~~~~~~~~~~
+
+At intake, for the world ray, and in the transform, for the object ray:
+
+1. ``r[i] = rcpx(d[i])`` for i = 0, 1, 2.
+2. ``kz`` is the axis of largest ``|d[i]|``, the lowest index on ties.
+   ``kx = (kz + 1) mod 3`` and ``ky = (kx + 1) mod 3``. If the sign bit of
+   ``d[kz]`` is set, ``kx`` and ``ky`` are swapped.
+3. ``Sx = F(X(d[kx]) xx r[kz])``, ``Sy = F(X(d[ky]) xx r[kz])`` and
+   ``Sz = r[kz]``, which stays in XF.
+
+The shear uses the extended reciprocal so that a ray with a tiny direction
+component (for example d = (0, 0, 2^-130), whose FP32 reciprocal overflows)
+still has finite shear constants.
+
+Box test
+~~~~~~~~
+
+For one child of a node and axis a, with origin ``o`` and ``r`` from the
+per-ray constants:
+
+1. A child with a NaN in any of its six bounds is not entered.
+2. ``near`` is lo[a] when the sign bit of ``r[a]`` is clear, else hi[a].
+   ``far`` is the other bound.
+3. ``dn = X(near) x- X(o[a])`` and ``df = X(far) x- X(o[a])``.
+4. ``tn = dn xx r[a]`` and ``tf = df xx r[a]``. A product of a zero and an
+   infinity is taken as -infinity for ``tn`` and +infinity for ``tf``, so an
+   origin on the plane of an axis with a zero direction counts as inside.
+5. ``t_enter = max(max(tn[0], tn[1]), tn[2])`` and
+   ``t_exit = min(min(tf[0], tf[1]), tf[2])``.
+6. Widening: ``t_enter`` is multiplied in XF by 1 - 2^-20 when it is greater
+   than zero and by 1 + 2^-20 otherwise. ``t_exit`` is multiplied by
+   1 + 2^-20 when it is greater than zero and by 1 - 2^-20 otherwise.
+7. The child is entered when
+   ``max(t_enter_w, X(tmin)) <= min(t_exit_w, X(t_best))``, where ``t_best``
+   is the ray's committed hit distance, or tmax while it has no hit.
+
+Entered children are ordered by ``t_enter_w``, nearest first, ties by the
+lower child index. No XF result on this path can overflow or underflow for
+finite FP32 inputs, so the widening by 2^-20 covers the three roundings of
+steps 3 to 5 at every magnitude, and a box that a float64 slab test enters is
+never rejected.
+
+Triangle test
+~~~~~~~~~~~~~
+
+For one triangle with vertices v0, v1, v2:
+
+1. ``A[j] = v0[j] - o[j]``, ``B[j] = v1[j] - o[j]``, ``C[j] = v2[j] - o[j]``.
+2. ``Ax = A[kx] - (Sx x A[kz])`` and ``Ay = A[ky] - (Sy x A[kz])``, and
+   likewise ``Bx``, ``By``, ``Cx``, ``Cy``.
+3. ``U = (Cx x By) - (Cy x Bx)``, ``V = (Ax x Cy) - (Ay x Cx)``,
+   ``W = (Bx x Ay) - (By x Ax)``.
+4. An edge function that is ±0 is recomputed as
+   ``(float)((double)a * b - (double)c * d)`` from the same operands, with the
+   double products exact and the difference rounded to double and then to
+   float, exactly as C computes it.
+5. A NaN in U, V or W is a miss. Mixed signs are a miss: some of U, V, W are
+   below zero and some are above zero. Zeros belong to neither side.
+6. ``det = (U + V) + W``. A det of ±0 is a miss.
+7. The triangle is front-facing when ``det > 0``, inverted when the instance
+   flips facing. Unless the instance disables culling, CULL_BACK_FACING misses
+   back-facing and CULL_FRONT_FACING misses front-facing triangles. Opacity is
+   resolved as in Ray request, and CULL_OPAQUE and CULL_NON_OPAQUE miss
+   triangles of that final opacity.
+8. ``Az = Sz xx X(A[kz])``, and likewise ``Bz`` and ``Cz``.
+   ``T = ((X(U) xx Az) x+ (X(V) xx Bz)) x+ (X(W) xx Cz)``.
+9. ``q = rcpx(det)``, ``t = F(T xx q)``, ``u = F(X(U) xx q)`` and
+   ``v = F(X(V) xx q)``.
+10. The triangle is hit when ``tmin <= t`` and either ``t < t_best``, or the
+    ray has no committed hit and ``t <= t_best``. A NaN t is a miss.
+
+The two triangles of a line are resolved in order, triangle 0 first, each
+against the hit state left by the one before. An opaque hit is committed and
+becomes the ray's closest hit. If the ray terminates on first hit, it ends
+there. A non-opaque hit stops the line and goes out as a candidate. After the
+candidate is resumed, the line is tested again without the triangles up to
+and including the candidate, against the hit state after the resume. The
+line may have been evicted from the cache by then, which changes nothing seen
+at the ports except timing.
+
+Instance transform
+~~~~~~~~~~~~~~~~~~
+
+1. The instance is skipped as a miss when ``instance mask AND ray mask`` is
+   zero.
+2. The matrix is bad when an element is NaN or infinite, or when the
+   determinant test below fails. With
+   ``c0 = (m11 x m22) - (m12 x m21)``, ``c1 = (m10 x m22) - (m12 x m20)``,
+   ``c2 = (m10 x m21) - (m11 x m20)``,
+   ``det = ((m00 x c0) - (m01 x c1)) + (m02 x c2)`` and
+   ``P = ((|m00| x ((|m11| x |m22|) + (|m12| x |m21|))) + (|m01| x ((|m10| x |m22|) + (|m12| x |m20|)))) + (|m02| x ((|m10| x |m21|) + (|m11| x |m20|)))``,
+   the test passes only when ``P`` is finite, ``P >= 2^-100`` and
+   ``|det| > 2^-20 x P``. The rounding error of ``det`` is below
+   2^-22 x P, so an exactly singular matrix never passes, and a matrix whose
+   determinant is within that bound of zero is treated as singular.
+3. ``o'[i] = (((m[i][0] x ox) + (m[i][1] x oy)) + (m[i][2] x oz)) + m[i][3]``
+   and ``d'[i] = ((m[i][0] x dx) + (m[i][1] x dy)) + (m[i][2] x dz)``.
+4. The instance is bad when ``o'`` or ``d'`` holds a NaN or an infinity, or
+   every component of ``d'`` is zero.
+5. The object ray's constants follow Per-ray constants from ``d'``. Its tmin,
+   flags and mask are the world ray's. Distances are not rescaled, so a hit
+   distance in object space is a distance along the world ray.
+
+A bad instance is a miss for the ray and a BAD_MATRIX log event carrying the
+instance index. A masked-out instance is a miss without an event.
+
+Traversal
+---------
+
+Each ray's walk is a fixed sequence of steps, so the closest hit, the order of
+candidates and the number of visits are the same on every run. Rays run
+interleaved, but the only thing one ray's walk can see of another's is
+timing.
+
+A ray keeps a mode (TLAS or BLAS), a stack of child references, a visit
+count, the committed hit and ``t_best`` (the committed hit's t, or tmax while
+it has none). In BLAS mode it also keeps the instance it entered, the depth
+of the stack at entry (the boundary) and a continuation, which is the TLAS
+entry that was on top of the stack when the instance was entered.
+
+Taking a reference
+~~~~~~~~~~~~~~~~~~
+
+The walk starts by taking ``tlas_root`` in TLAS mode. Taking a reference
+means:
+
+1. Skip filters. A triangle leaf under SKIP_TRIANGLES or a procedural leaf
+   under SKIP_PROCEDURAL is not taken. As the TLAS root it ends the ray with
+   MISS, as a BLAS root it makes the instance a miss (the walk pops), and as a
+   child of a node it is dropped before the node's children are ordered onto
+   the stack.
+2. An instance reference in BLAS mode, including a BLAS root, ends the ray
+   with NESTED_INSTANCE.
+3. A procedural leaf goes out as a candidate. It is not a visit.
+4. Otherwise every line read is one visit. Before each line, a ray whose
+   visit count equals VISIT_LIMIT ends with VISIT_LIMIT. Then the count is
+   incremented and the line is checked against the window (WINDOW).
+
+Node
+~~~~
+
+The box test orders the entered children nearest first. Children removed by
+the skip filters are dropped. With no child left the walk pops. Otherwise the
+nearest is taken next and the others are pushed farthest first, so the
+second nearest ends up on top of the stack.
+
+Triangle leaf
+~~~~~~~~~~~~~
+
+The leaf's lines are visited in order, each resolved as in Triangle test. A
+commit updates the hit record (t, u, v, primitive ID, facing, and the
+instance fields in BLAS mode). A ray that terminates on first hit ends with
+HIT at its first commit. A candidate stops the walk until the shader answers
+it. When the last line is done the walk pops.
+
+Instance
+~~~~~~~~
+
+An instance leaf (TLAS mode) reads the record and runs Instance transform. A
+masked-out or bad instance is a miss and the walk pops. Otherwise the ray
+enters the BLAS: the top TLAS entry, if any, is popped into the continuation,
+the boundary is set to the depth after that pop, and the BLAS root is taken in
+BLAS mode.
+
+Pop
+~~~
+
+In BLAS mode with the stack at the boundary the ray leaves the BLAS. It
+returns to TLAS mode, and takes the continuation, or ends if there is none.
+In TLAS mode with an empty stack the ray ends with HIT if it has a committed
+hit and MISS otherwise. In every other case the top entry is popped and
+taken.
+
+Stack limit
+~~~~~~~~~~~
+
+A ray's stack holds 256 entries, the first 16 of them on chip. A push that
+would exceed 256 entries ends the ray with STACK_OVERFLOW. The stack's memory
+traffic is described in Stack spill and fill.
+
+Candidates and resume
+~~~~~~~~~~~~~~~~~~~~~
+
+A candidate response carries a handle made of the slot and a 4-bit sequence
+number that the slot increments for every candidate. The ray waits from the
+cycle the shader accepts the candidate. A resume command whose slot is not
+waiting, or whose sequence number differs from the last candidate's, is
+dropped and logged as BAD_RESUME. That includes a second command for the same
+candidate and a command sent before the candidate response was accepted.
+
+=========  ==================================================================
+Command    Effect
+=========  ==================================================================
+accept     commits the candidate and continues the walk
+ignore     continues the walk without a commit
+end        commits the candidate and ends the ray with HIT, or with MISS if
+           it still has no committed hit
+=========  ==================================================================
+
+A triangle candidate is committed with its own fields. A procedural
+candidate is committed with the command's t, zero u, v and facing, and
+``prim_kind`` = 1, but only when ``tmin <= t`` and either ``t < t_best`` or
+the ray has no committed hit and ``t <= t_best``. Otherwise accept acts as
+ignore and end ends the ray without a commit. A commit of a ray that
+terminates on first hit ends it with HIT.
+
+After a triangle candidate the walk continues with the rest of its line,
+then the rest of the leaf. After a procedural candidate it pops.
+
+Final responses and slots
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every accepted ray gets exactly one final response. Final responses and
+candidates of different rays leave in any order. A slot is free again once
+its final response has been accepted and no AXI transaction of the slot is
+outstanding. The unit takes a new ray only while a slot is free, and a ray
+retired at intake never takes one.
+
+Stack spill and fill
+~~~~~~~~~~~~~~~~~~~~
+
+A ray's 16 on-chip entries form a ring of two halves of eight. When a push
+would overflow the ring, the oldest half is written to its spill block (block
+= depth of its first entry / 8) as one AXI write. A pop that finds the ring
+empty with entries in memory reads the newest block back, and every read of
+a ray waits until every earlier spill write of that ray has its write
+response. In TLAS mode, a pop that empties a half while spilled entries
+remain starts the read of the newest spilled block into the free half at
+once, so the TLAS top is on chip before a BLAS needs it.
+
+At BLAS entry the BLAS stack starts at the smallest multiple of eight that is
+not below the TLAS depth, in the half that does not hold the TLAS top. The
+entries skipped to reach it count toward the limit of 256. Older TLAS entries
+in that half are written out first. While in BLAS mode the ray uses only that
+half: when it is full it is written out and reused, so BLAS pushes never
+spill the TLAS top and a BLAS exit never waits for memory. A read that is
+still in flight when a push claims its half is dropped on arrival, and the
+block stays valid in memory. A read error on a block the ray still needs ends
+the ray with AXI_READ at its next step, never at once, because the ray may
+have a node read in flight. A read error on a dropped block is only logged.
+A spill write error ends the ray with AXI_WRITE at its next step, or is only
+logged if the ray has ended.
+
+Where requests meet
+-------------------
+
+===========================================  ===============================================
+Case                                         Outcome
+===========================================  ===============================================
+several rays miss on one line                one AXI read; every waiter gets the same line
+a lookup meets the install of its line       hit on the installed line, no second read
+a lookup hits the way being replaced         treated as a miss, so the old line is never used
+a miss finds every miss register busy        the ray waits and retries in arrival order
+an error beat on a line with many waiters    every waiter ends with AXI_READ, other rays go on
+two rays ready in the same cycle             order is free, bounded by the starvation rule
+final responses and candidates of two rays   order is free
+resume against the slot's next candidate     only the matching sequence number acts
+resume for a slot that was freed and reused  dropped with BAD_RESUME unless handle matches
+spill write and later fill of one ray        the fill is issued after the write response
+register write while the unit is busy        window, spill base and invalidate get PSLVERR
+===========================================  ===============================================
+
+A ray waiting on a miss register is never starved: the replay of its line
+takes the first free pipeline slot, or a pick of the scheduler after four
+cycles. A ready ray issues within 16 x 256 picks.
+
+Registers
+---------
+
+The APB4 slave has zero wait states. Addresses are byte addresses. Every
+register is 32 bits. Writes honour ``PSTRB`` byte lanes. An unmapped address
+reads zero and gets ``PSLVERR``.
+
+===========  ==================  ============  =========  ===================================================
+Address      Name                Access        Reset      Fields
+===========  ==================  ============  =========  ===================================================
+0x000        CTRL                rw            0x1        0 ENABLE, 1 INVALIDATE (write 1, reads 0, idle only)
+0x004        STATUS              ro            \-         0 IDLE, 24:16 SLOTS_IN_USE
+0x008        VERSION             ro            0x00010000
+0x010        WINDOW_BASE_LO      rw, idle      0          31:7 address bits 31:7, 6:0 read 0
+0x014        WINDOW_BASE_HI      rw, idle      0          15:0 address bits 47:32
+0x018        WINDOW_LIMIT_LO     rw, idle      0          31:7 address bits 31:7 (exclusive limit)
+0x01C        WINDOW_LIMIT_HI     rw, idle      0          15:0 address bits 47:32
+0x020        SPILL_BASE_LO       rw, idle      0          31:10 address bits 31:10, 9:0 read 0
+0x024        SPILL_BASE_HI       rw, idle      0          15:0 address bits 47:32
+0x028        VISIT_LIMIT         rw            4096       23:0
+0x030        IRQ_ENABLE          rw            0          0 LOG
+0x034        IRQ_STATUS          ro            0          0 LOG (error log not empty)
+0x040+4c     ERR_COUNT[c]        ro, wc        0          saturating count of events with code c (2 to 15)
+0x080        LOG_STATUS          ro, wc        0          5:0 entries, 31:16 dropped entries (saturating)
+0x084        LOG_HEAD0           ro            0          31 valid, 27:24 code, 23:16 slot, 15:0 tag
+0x088        LOG_HEAD1           ro, pop       0          info of the head entry, a read pops it
+0x0C0        PERF_CYCLES         ro, wc        0          cycles since the last clear
+0x0C4        PERF_RAYS_ACCEPTED  ro, wc        0          rays accepted
+0x0C8        PERF_RAYS_RETIRED   ro, wc        0          final responses accepted by the shader
+0x0CC        PERF_VISITS_BOX     ro, wc        0          node lines delivered to the box pipeline
+0x0D0        PERF_VISITS_TRI     ro, wc        0          triangle lines delivered
+0x0D4        PERF_VISITS_XFORM   ro, wc        0          instance records delivered
+0x0D8        PERF_CACHE_HITS     ro, wc        0          lookups that hit
+0x0DC        PERF_CACHE_MISSES   ro, wc        0          lookups that missed
+===========  ==================  ============  =========  ===================================================
+
+``wc`` means that a write of any value clears the register (for LOG_STATUS,
+the dropped count). ERR_COUNT for codes 0 and 1 reads zero. The performance
+counters wrap.
+
+The unit is idle when no slot is in use and no AXI transaction is
+outstanding. Window base and limit, spill base and INVALIDATE can be written
+only while the unit is idle. A write to them at any other time gets
+``PSLVERR`` and changes nothing, so every check in flight uses the register
+values it started with. The window holds (``WINDOW_LIMIT`` -
+``WINDOW_BASE``) / 128 lines, or none when the limit is not above the base.
+Writing the window base does not invalidate the cache by itself, because the
+cache holds window-relative lines. Software must set INVALIDATE after it
+changes the memory contents or the window base.
+
+ENABLE low stops the intake of new rays. Rays already accepted run to their
+final response.
+
+Error log
+~~~~~~~~~
+
+Every event is counted in ERR_COUNT of its code and written to the error log,
+a FIFO of 32 entries. An event that finds the log full is counted as dropped.
+Events are:
+
+================  ============================================  =================
+Code              When                                          Info
+================  ============================================  =================
+2 to 7            a ray is retired at intake (slot 0)           0
+8 to 13           a ray's final response is accepted            line number for
+                                                                WINDOW and AXI_READ,
+                                                                else 0
+14 BAD_MATRIX     an instance fails the matrix check            instance index
+15 BAD_RESUME     a resume command is dropped                   bits 13:2 handle,
+                                                                1:0 command
+12 AXI_WRITE      a spill write fails after its ray ended       spill block address
+                                                                bits 31:0
+================  ============================================  =================
+
+``irq`` is high while IRQ_ENABLE.LOG is set and the log is not empty.
