@@ -1,0 +1,196 @@
+Protocol models
+===============
+
+The miss, fill, replay and install rules of xrt_fetch and the spill and fill order of xrt_stack are checked as Murphi models with rumur before their RTL is written. There are three models in dv/model: the node fetch at message level, the fetch pipeline cycle by cycle, and the per-ray stack. Each one is sized at the smallest point where requests collide, and idle fields are undefined so that dead data neither multiplies states nor can be read unnoticed (rumur reports a read of an undefined value as an error).
+
+``make model`` generates, compiles (``cc -O2 -mcx16``) and runs every model in build/model. It fails when a model reports an error, when rumur is missing, or when a model runs past 300 s. It is not part of CI.
+
+Every model runs with ``--deadlock-detection stuck``, so a state with no enabled rule is an error. A finished system always has an enabled rule (invalidate, or the slot-free rule of the stack), so a stuck state means pending work that cannot move. Each model also has a rumur ``liveness`` property: from every reachable state a state in which every ray has completed must be reachable.
+
+Results
+-------
+
+Run times are for 8 threads, first on a quiet host and then in one ``make model`` run on a host with a load average of about 50.
+
+=============== ================================================= ========== ========= ==========
+model           sizes                                             states     quiet     loaded
+=============== ================================================= ========== ========= ==========
+xrt_fetch_msg   3 rays, 2 lookups each, 3 lines, 1 or 2 ways,     290,282    5 s       12 s
+                2 miss registers, 2-beat bursts
+xrt_fetch_pipe  3 rays, 2 lookups each, 2 lines, 1 or 2 ways,     230,836    18 s      40 s
+                2 miss registers, 2-beat bursts, steal after 4
+xrt_stack       one ray, ring of 4 in halves of 2, depth 10,      3,308,603  19 s      68 s
+                3 spill writes outstanding
+=============== ================================================= ========== ========= ==========
+
+All three pass. Each model was also checked against mutants of its own rules (below), and every mutant fails, so the checks can fail.
+
+Message model
+-------------
+
+xrt_fetch_msg.m has one rule per message. A ray picks a line and looks it up. The lookup hits a valid way, joins the miss register that still takes waiters for the line, allocates a free register and issues its AR, or parks on the overflow list. The memory returns one beat at a time from any burst in flight, so bursts come back reordered and interleaved by ID, and any beat may carry an error. A beat for a register that is not fetching the burst's line is an error. At RLAST the register is queued for replay. Replay delivers the fill-buffer row to one waiter at a time in any order, installs the line at the first delivery when no beat had an error (first invalid way, else the pseudo-LRU way), and frees the register after its last waiter. A register with an error beat installs nothing and ends each waiter with AXI_READ. The overflow list releases its head whenever a register is free. Invalidate is allowed only when no register, ray or overflow entry is active. Both cache geometries are start states of one run.
+
+Data is modelled as the line number. Every beat carries the line of the burst that returned it, and a ray checks both beats against the line it asked for.
+
+It checks:
+
+- a ray gets only the data of its line and is delivered exactly once;
+- a line is installed in one way at most, one register at most takes waiters for a line, and a line is never both installed and pending;
+- a register is never allocated while beats of its previous burst are due;
+- waiter lists, waiting rays and the overflow list agree;
+- every ray completes (liveness) and nothing deadlocks.
+
+It leaves out the instance-leaf priority (replay order is free, which covers it), the window check, and AR backpressure.
+
+Pipeline model
+--------------
+
+xrt_fetch_pipe.m has one rule per clock edge. The inputs of a cycle are the scheduler pick (or none), the line a fresh ray asks for, one R beat with OKAY or an error, and an S3 stall. In a cycle:
+
+- S2 reads the data RAM for a hit, appends the waiter or parks the ray for a miss of the previous cycle, and delivers the replay register's line to the head waiter when no hit uses the slot. The first delivery installs the line, and the tag and data write land at the edge.
+- S1 compares the tags and the CAM as they were at the start of the cycle, together with the install at S2 in the same cycle: a hit on the way being installed is a miss, a lookup of the installing line is a hit on the new way, and the register being delivered no longer matches. A miss with no match allocates the lowest free register and its AR.
+- The replay register loads the head of the replay queue when it is empty. A replay that has waited four unstalled cycles without a free S2 slot suppresses one pick.
+- A stall holds S1, S2, the replay delivery and the pick. R beats, RLAST and the replay register load go on.
+
+It checks the same data, ownership and completion properties as the message model, and also that the lookup at S1 never finds its line both in the tags (after the install bypasses) and in a miss register, that no append reaches a free register, that every ray in the pipe is at S1 or S2, and that the replay queue and the register states agree.
+
+It leaves out the window check, the ray record read, the pipe credits (a stall is any cycle), and the instance-leaf priority. The model has 2 lines, so the 2-way geometry never evicts. We ran a 3-line configuration once to cover 2-way eviction. It passed with 1,606,997 states in 264 s on the loaded host, too close to the limit to keep in ``make model``.
+
+Stack model
+-----------
+
+xrt_stack.m models one ray's stack. The entry at depth p is pushed as (p, g), where g is a generation bit that flips on every push, and a reference copy of the stack is kept beside it. Every pop and the continuation at BLAS exit are compared with the reference. Popped entries are undefined on chip and in memory, so any read of a dead entry is caught as well.
+
+The ray takes traversal steps in any order: push one or two entries, pop, BLAS entry (TLAS mode, depth above 0), BLAS exit (BLAS stack empty and continuation captured), and finish (TLAS depth 0). Spill writes return B responses in order, each OKAY or an error. A fill is one read of a whole block and lands OKAY or with an error. The ray ends at its next step after a recorded error, and the slot is freed after its last response.
+
+It checks:
+
+- every pop returns the value pushed at that depth, including TLAS entries after any BLAS;
+- the continuation at BLAS exit is the entry that was on top at BLAS entry;
+- a fill is issued only when the ray has no spill write without its B response;
+- a fill lands only in a half that holds nothing live, and BLAS traffic never spills or claims the half that holds the TLAS top;
+- the slot is always freed in the end (liveness) and nothing deadlocks.
+
+It leaves out other rays (spill writes share one AWID, so their B responses only delay this ray's), the STACK_OVERFLOW limit, the WINDOW check on spill and fill addresses, and pushes of three entries, which need a half of more than two entries to differ from a push of two.
+
+Decisions
+---------
+
+The models had to fix the following rules. The specification must state them.
+
+Fetch:
+
+1. A register is allocated at S1, and its CAM entry is valid from the next cycle. The ray's own append happens at S2 in the next cycle.
+2. S1 sees the miss registers as they were at the start of the cycle. A register freed at S2 can be allocated from the next cycle.
+3. A register stops matching in the CAM in the cycle of its first delivery, as a direct compare with the register at S2, and not only from the flop set at that edge. This holds for a walk with an error too, which installs nothing.
+4. The append at S2 lands before the walk checks for its last waiter. A register whose last delivery meets an append stays busy, and the appended ray is delivered next. When the list was empty (the allocating ray's append held by a stall), the appended ray is the head delivered in that cycle.
+5. An S2 slot is free for a replay whenever it holds no hit (empty, append or park).
+6. The replay wait counts unstalled cycles only, restarts at every delivery, and suppresses one pick at four.
+7. A stall holds S1, S2, the pick and the replay delivery. R beats, RLAST and the replay register load are not held.
+8. The victim is way 0 for one way. For two ways it is the first invalid way, else the pseudo-LRU way. The pseudo-LRU bit is updated on every S1 hit and every install.
+9. The overflow list releases its head when a register was free at the start of the cycle. The release comes before a park in the same cycle.
+10. An error walk ends every waiter with AXI_READ, including rays appended during the walk, and installs nothing.
+
+Stack:
+
+1. In TLAS mode block b (entries b × half to b × half + half - 1) always sits in ring half b mod 2. In BLAS mode every BLAS block sits in the BLAS half.
+2. The BLAS base is the TLAS depth after the continuation pop, rounded up to a half boundary (unchanged when it is already on one). The BLAS half is the half that the base block maps to in TLAS mode, which is half 0 when the TLAS is empty.
+3. A push that claims a half holding another block with any live entry spills it first. No dirty state is kept, so a refilled block is written again when it is spilled again.
+4. A background refill is started whenever the ray is in TLAS mode, no fill is in flight, and the newest block below the depth that is not on chip maps to a free half. This includes the pop that empties a half. The refill goes into the half that the block maps to.
+5. Each slot has one fill at a time, shared by the background refill, the demand fill for a pop and the continuation fill. A pop that finds its entry off chip holds the ray until the entry lands.
+6. A refill that was started but still waits for B responses counts as in flight at BLAS entry, so the continuation capture is armed and the read is issued after the B responses. If no fill has been started for the TLAS top at BLAS entry, the entry starts one. That read goes into the TLAS top half, which BLAS traffic never claims, so it is never dropped.
+7. A landing fill places only live entries (below the TLAS depth, or between the BLAS base and the depth).
+8. Once an error is recorded for a slot, no new fill is issued and landing fill data is discarded. Spill writes and the fill already in flight complete, and the slot is freed after the last response.
+9. A B error for a ray that has already ended is logged only.
+
+Counterexamples
+---------------
+
+Each case below was found by the models, either as a failure of a rule as first read or as a corner that the models reach and that a testbench reaches only by design. Each must become a directed test.
+
+Fetch, error walk and same-line lookup (pipeline model, rule 3 read as "from the next cycle"):
+
+- Initial state: cache and miss registers empty.
+- Ray A misses line L and allocates register M. Both beats of M return, the last with SLVERR. Ray B is picked with line L so that it is at S1 in the cycle of M's first delivery, to A.
+- Expected: A ends with AXI_READ, M is freed, B does not match M and allocates a register of its own (or parks), and B completes. With the late CAM mask B is appended to a freed register and never completes.
+
+Fetch, append meets the last delivery (pipeline model, review finding 2):
+
+- Initial state: M fetching line L with one waiter A. Ray B looks up L at S1 before M's first delivery and matches M.
+- The replay's first and only delivery to A is in the same cycle as B's append at S2.
+- Expected: M stays busy, B is delivered in the next free S2 slot with L's data, then M is freed. Freeing M on A's delivery loses B.
+
+Fetch, first append under a stall:
+
+- Initial state: ray A at S1 misses L and allocates M.
+- S3 refuses for three cycles, during which both beats of M return and the replay register loads M.
+- Expected: in the first cycle after the stall, A's append and M's first delivery meet. A is delivered with L's data in that cycle, L is installed, and M is freed.
+
+Fetch, hit on the victim way (pipeline model, review finding 1):
+
+- Initial state: one-way set holds line K. M holds line L with waiter A, queued for replay.
+- Ray B looks up K at S1 in the cycle of M's first delivery.
+- Expected: B misses and allocates a register for K. It receives K's data. Taking the tag hit gives B the bytes of L.
+
+Fetch, lookup of the installing line (pipeline model, review finding 2):
+
+- Initial state: M holds line L with waiters, first delivery at S2.
+- Ray B looks up L at S1 in that cycle.
+- Expected: B hits the new way and reads L at S2 in the next cycle. It is not appended to M.
+
+Fetch, error beat before RLAST (message model, review finding 7):
+
+- Initial state: M fetching L with one waiter.
+- Beat 0 returns SLVERR, and beat 1 comes later with other bursts interleaved.
+- Expected: M stays allocated until RLAST. Then its waiter ends with AXI_READ, nothing is installed, and M is freed. Freeing M at beat 0 lets beat 1 land in M's next burst.
+
+Stack, refill before the B response:
+
+- Initial state: empty stack.
+- Push 2, push 2, pop, push 2 (depth 5, block 0 spilled, B outstanding). Pop three times to depth 2, so block 0 (depths 0 and 1) is off chip. Enter a BLAS. Return the B response late.
+- Expected: the refill read of block 0 is issued only after the B response, and the BLAS exit continues with the entry pushed at depth 1. A read issued before the B response returns stale data and the continuation is wrong.
+
+Stack, continuation armed before its refill issues:
+
+- Initial state: as above, depth 2, block 0 off chip, its refill waiting for the spill's B response.
+- BLAS entry, then BLAS pushes and pops, then the B response, then the refill lands.
+- Expected: the continuation is captured from the landing, BLAS exit before that waits, and the TLAS entry at depth 0 is on chip after the landing.
+
+Stack, push claims a half with a refill in flight:
+
+- Initial state: TLAS entries at depths 0 to 5, with block 0 (depths 0 and 1) spilled and acknowledged. Pop twice, so the half of block 2 empties and a refill of block 0 starts into it.
+- Push before the refill returns, then let it return OKAY, and in a second run with SLVERR.
+- Expected: the refill data is dropped, the pushed entry survives, a later pop refills the block again and returns the right entries. The SLVERR is logged and does not end the ray. Without the drop the landing overwrites the pushed entry.
+
+Stack, BLAS traffic next to the TLAS top:
+
+- Initial state: TLAS depth 4 with every entry on chip.
+- BLAS entry (continuation from depth 3, BLAS base 4), three BLAS pushes, three BLAS pops, BLAS exit, three TLAS pops.
+- Expected: the first BLAS push spills block 0 (TLAS depths 0 and 1), the BLAS spills and refills only its own half, the TLAS entry at depth 2 is returned without a fill, depths 1 and 0 come back from a refill, and the continuation is the entry pushed at depth 3. Mapping BLAS blocks to their TLAS halves spills the TLAS top half. Starting the BLAS at the TLAS depth without rounding up puts it in the TLAS top half.
+
+Stack, spill error while a pop waits:
+
+- Initial state: BLAS mode, the BLAS half spilled and then emptied, a pop waiting for the spilled block.
+- The spill's B response returns SLVERR.
+- Expected: no fill is issued, the ray ends with AXI_WRITE at its next step, and the slot is freed after its outstanding responses.
+
+Mutants
+-------
+
+Each model was run against these changes of its own rules, and each run fails with the error shown.
+
+============== ================================================ =================================================
+model          change                                           failure
+============== ================================================ =================================================
+xrt_fetch_msg  CAM matches a register while it is walked         line installed and pending at once
+xrt_fetch_msg  error beat queues the register before RLAST       burst in flight for a register not fetching
+xrt_fetch_pipe S1 hit on the victim way is kept                  ray gets data of another line
+xrt_fetch_pipe no hit on the installing line                     line installed and pending at once
+xrt_fetch_pipe CAM matches walked registers                      line installed and pending at once
+xrt_fetch_pipe CAM mask only from the next cycle                 append to a free miss register
+xrt_fetch_pipe last-waiter check ignores the same-cycle append   waiting ray on no list
+xrt_stack      background refill ignores B responses             read of undefined continuation at BLAS exit
+xrt_stack      BLAS blocks use their TLAS halves                 BLAS traffic spilled the TLAS top half
+xrt_stack      no drop of a claimed refill                       fill landed on live entries
+xrt_stack      BLAS base not rounded up                          BLAS half holds the TLAS top
+============== ================================================ =================================================
