@@ -1,0 +1,936 @@
+// Directed cases for traversal control with the stack manager behind it.
+module tb_trav;
+  import xrt_fp_pkg::*;
+  import xrt_pkg::*;
+
+  localparam xrt_cfg_t CFG = XRT_CFG_DEFAULT;
+  localparam int SLOTS = CFG.num_slots;
+  localparam int TIMEOUT = 64;
+
+  localparam fp32_t F_0_5 = 32'h3F00_0000;
+  localparam fp32_t F_1 = 32'h3F80_0000;
+  localparam fp32_t F_1_5 = 32'h3FC0_0000;
+  localparam fp32_t F_2 = 32'h4000_0000;
+  localparam fp32_t F_3 = 32'h4040_0000;
+  localparam fp32_t F_4 = 32'h4080_0000;
+  localparam fp32_t F_5 = 32'h40A0_0000;
+  localparam fp32_t F_7 = 32'h40E0_0000;
+  localparam fp32_t F_10 = 32'h4120_0000;
+  localparam fp32_t F_20 = 32'h41A0_0000;
+
+  logic clk;
+  logic rst_n;
+  logic [VISIT_W-1:0] visit_limit;
+  logic new_valid;
+  logic new_ready;
+  new_ray_t new_ray;
+  logic box_valid;
+  box_out_t box_out;
+  logic box_credit;
+  logic tri_valid;
+  tri_out_t tri_out;
+  logic tri_credit;
+  logic xform_valid;
+  xform_out_t xform_out;
+  logic xform_credit;
+  logic ferr_valid;
+  logic ferr_ready;
+  fetch_err_t ferr;
+  logic cmd_valid;
+  logic cmd_ready;
+  resume_cmd_t cmd;
+  logic push_valid;
+  sched_push_t push;
+  logic stack_op_valid;
+  stack_op_t stack_op;
+  logic stack_rsp_valid;
+  stack_rsp_t stack_rsp;
+  logic hit_wr_valid;
+  slot_t hit_wr_slot;
+  hit_rec_t hit_wr;
+  logic done_valid;
+  done_t done;
+  logic err_valid;
+  err_event_t err;
+  logic [SLOTS-1:0] slot_axi_busy;
+  logic stack_err_valid;
+  err_event_t stack_err;
+
+  xrt_trav #(
+      .CFG(CFG)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .visit_limit    (visit_limit),
+      .new_valid      (new_valid),
+      .new_ready      (new_ready),
+      .new_ray        (new_ray),
+      .box_valid      (box_valid),
+      .box_out        (box_out),
+      .box_credit     (box_credit),
+      .tri_valid      (tri_valid),
+      .tri_out        (tri_out),
+      .tri_credit     (tri_credit),
+      .xform_valid    (xform_valid),
+      .xform_out      (xform_out),
+      .xform_credit   (xform_credit),
+      .ferr_valid     (ferr_valid),
+      .ferr_ready     (ferr_ready),
+      .ferr           (ferr),
+      .cmd_valid      (cmd_valid),
+      .cmd_ready      (cmd_ready),
+      .cmd            (cmd),
+      .push_valid     (push_valid),
+      .push           (push),
+      .stack_op_valid (stack_op_valid),
+      .stack_op       (stack_op),
+      .stack_rsp_valid(stack_rsp_valid),
+      .stack_rsp      (stack_rsp),
+      .hit_wr_valid   (hit_wr_valid),
+      .hit_wr_slot    (hit_wr_slot),
+      .hit_wr         (hit_wr),
+      .done_valid     (done_valid),
+      .done           (done),
+      .err_valid      (err_valid),
+      .err            (err)
+  );
+
+  xrt_stack #(
+      .CFG(CFG)
+  ) u_stack (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .op_valid     (stack_op_valid),
+      .op           (stack_op),
+      .rsp_valid    (stack_rsp_valid),
+      .rsp          (stack_rsp),
+      .slot_axi_busy(slot_axi_busy),
+      .err_valid    (stack_err_valid),
+      .err          (stack_err)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // REFERENCES AND EXPECTED MESSAGES
+  function automatic child_ref_t node_ref(int offset);
+    return {2'd0, 30'(offset)};
+  endfunction
+
+  function automatic child_ref_t tri_ref(int count, int offset);
+    return {2'd1, 2'(count - 1), 28'(offset)};
+  endfunction
+
+  function automatic child_ref_t proc_ref(int index);
+    return {2'd2, 30'(index)};
+  endfunction
+
+  function automatic child_ref_t inst_ref(int offset);
+    return {2'd3, 30'(offset)};
+  endfunction
+
+  function automatic sched_push_t fetch(int slot, fetch_kind_e kind, int line, mode_e mode,
+                                        logic half = 1'b0, logic [1:0] mask = 2'b00,
+                                        logic express = 1'b0, logic first = 1'b0);
+    sched_push_t result;
+    result = '0;
+    result.req.slot = slot_t'(slot);
+    result.req.mode = mode;
+    result.req.kind = kind;
+    result.req.line = line_t'(line);
+    result.req.half = half;
+    result.req.tri_mask = mask;
+    result.express = express;
+    result.first = first;
+    return result;
+  endfunction
+
+  function automatic done_t final_done(int slot, int tag, status_e status);
+    done_t result;
+    result = '0;
+    result.slot = slot_t'(slot);
+    result.tag = tag_t'(tag);
+    result.kind = RESP_FINAL;
+    result.status = status;
+    return result;
+  endfunction
+
+  // hit record of a new ray
+  function automatic hit_t fresh(fp32_t tmax);
+    hit_t result;
+    result   = '0;
+    result.t = tmax;
+    return result;
+  endfunction
+
+  function automatic hit_t tri_fields(fp32_t t, fp32_t u, fp32_t v, int prim, logic front,
+                                      logic inst_valid = 1'b0, int inst_id = 0, int user_id = 0);
+    hit_t result;
+    result = '0;
+    result.t = t;
+    result.u = u;
+    result.v = v;
+    result.prim_id = 32'(prim);
+    result.prim_kind = PRIM_TRIANGLE;
+    result.front_face = front;
+    result.inst_valid = inst_valid;
+    result.inst_id = INST_W'(inst_id);
+    result.user_id = USER_W'(user_id);
+    return result;
+  endfunction
+
+  function automatic hit_t proc_fields(fp32_t t, int prim, logic inst_valid = 1'b0, int inst_id = 0,
+                                       int user_id = 0);
+    hit_t result;
+    result = '0;
+    result.t = t;
+    result.prim_id = 32'(prim);
+    result.prim_kind = PRIM_PROCEDURAL;
+    result.inst_valid = inst_valid;
+    result.inst_id = INST_W'(inst_id);
+    result.user_id = USER_W'(user_id);
+    return result;
+  endfunction
+
+  function automatic done_t cand_done(int slot, int tag, hit_t fields);
+    done_t result;
+    result = '0;
+    result.slot = slot_t'(slot);
+    result.tag = tag_t'(tag);
+    result.kind = RESP_CANDIDATE;
+    result.status = ST_HIT;
+    result.cand = fields;
+    return result;
+  endfunction
+
+  function automatic tri_hit_t tri_found(fp32_t t, fp32_t u, fp32_t v, int prim, logic front);
+    tri_hit_t result;
+    result.t = t;
+    result.u = u;
+    result.v = v;
+    result.prim_id = 32'(prim);
+    result.front_face = front;
+    return result;
+  endfunction
+
+  function automatic stack_op_t push_op(int slot, int depth, int count, child_ref_t first_push,
+                                        child_ref_t second_push = '0, child_ref_t third_push = '0);
+    stack_op_t result;
+    result = '0;
+    result.slot = slot_t'(slot);
+    result.depth = DEPTH_W'(depth);
+    result.push_count = 2'(count);
+    result.push[0] = first_push;
+    result.push[1] = second_push;
+    result.push[2] = third_push;
+    return result;
+  endfunction
+
+  function automatic stack_op_t pop_op(int slot, int depth);
+    stack_op_t result;
+    result = '0;
+    result.slot = slot_t'(slot);
+    result.depth = DEPTH_W'(depth);
+    result.pop = 1'b1;
+    return result;
+  endfunction
+
+  // OUTPUT MONITOR
+  sched_push_t seen_push[$];
+  done_t seen_done[$];
+  stack_op_t seen_op[$];
+  slot_t seen_hit_slot[$];
+  hit_rec_t seen_hit[$];
+  err_event_t seen_err[$];
+  int unsigned sent_box = 0;
+  int unsigned sent_tri = 0;
+  int unsigned sent_xform = 0;
+  int unsigned box_credits;
+  int unsigned tri_credits;
+  int unsigned xform_credits;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  // The monitor samples rst_n on the clock beside the design's asynchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      box_credits   <= 0;
+      tri_credits   <= 0;
+      xform_credits <= 0;
+    end else begin
+      if (push_valid) seen_push.push_back(push);
+      if (done_valid) seen_done.push_back(done);
+      if (stack_op_valid) seen_op.push_back(stack_op);
+      if (hit_wr_valid) begin
+        seen_hit_slot.push_back(hit_wr_slot);
+        seen_hit.push_back(hit_wr);
+      end
+      if (err_valid) seen_err.push_back(err);
+      if (box_credit) box_credits <= box_credits + 1;
+      if (tri_credit) tri_credits <= tri_credits + 1;
+      if (xform_credit) xform_credits <= xform_credits + 1;
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+  task automatic fail(string text);
+    errors++;
+    $display("ERROR at %0t: %s", $time, text);
+  endtask
+
+  task automatic expect_push(sched_push_t expected);
+    int found;
+    found = -1;
+    for (int wait_cycles = 0; wait_cycles < TIMEOUT && found < 0; wait_cycles++) begin
+      foreach (seen_push[i]) begin
+        if (found < 0 && seen_push[i].req.slot == expected.req.slot) found = i;
+      end
+      if (found < 0) @(posedge clk);
+    end
+    checks++;
+    if (found < 0) begin
+      fail($sformatf("no push for slot %0d, expected %p", expected.req.slot, expected));
+    end else begin
+      if (seen_push[found] !== expected) begin
+        fail($sformatf(
+             "slot %0d push %p, expected %p", expected.req.slot, seen_push[found], expected));
+      end
+      seen_push.delete(found);
+    end
+  endtask
+
+  task automatic expect_done(done_t expected);
+    int found;
+    found = -1;
+    for (int wait_cycles = 0; wait_cycles < TIMEOUT && found < 0; wait_cycles++) begin
+      foreach (seen_done[i]) begin
+        if (found < 0 && seen_done[i].slot == expected.slot) found = i;
+      end
+      if (found < 0) @(posedge clk);
+    end
+    checks++;
+    if (found < 0) begin
+      fail($sformatf("no response for slot %0d, expected %p", expected.slot, expected));
+    end else begin
+      if (seen_done[found] !== expected) begin
+        fail($sformatf(
+             "slot %0d response %p, expected %p", expected.slot, seen_done[found], expected));
+      end
+      seen_done.delete(found);
+    end
+  endtask
+
+  task automatic expect_op(stack_op_t expected);
+    int found;
+    found = -1;
+    for (int wait_cycles = 0; wait_cycles < TIMEOUT && found < 0; wait_cycles++) begin
+      foreach (seen_op[i]) begin
+        if (found < 0 && seen_op[i].slot == expected.slot) found = i;
+      end
+      if (found < 0) @(posedge clk);
+    end
+    checks++;
+    if (found < 0) begin
+      fail($sformatf("no stack operation for slot %0d, expected %p", expected.slot, expected));
+    end else begin
+      if (seen_op[found] !== expected) begin
+        fail($sformatf(
+             "slot %0d stack operation %p, expected %p", expected.slot, seen_op[found], expected));
+      end
+      seen_op.delete(found);
+    end
+  endtask
+
+  task automatic expect_hit(int slot, logic has_hit, hit_t fields);
+    int found;
+    hit_rec_t expected;
+    expected.has_hit = has_hit;
+    expected.hit = fields;
+    found = -1;
+    for (int wait_cycles = 0; wait_cycles < TIMEOUT && found < 0; wait_cycles++) begin
+      foreach (seen_hit_slot[i]) begin
+        if (found < 0 && seen_hit_slot[i] == slot_t'(slot)) found = i;
+      end
+      if (found < 0) @(posedge clk);
+    end
+    checks++;
+    if (found < 0) begin
+      fail($sformatf("no hit write for slot %0d", slot));
+    end else begin
+      if (seen_hit[found] !== expected) begin
+        fail($sformatf("slot %0d hit write %p, expected %p", slot, seen_hit[found], expected));
+      end
+      seen_hit_slot.delete(found);
+      seen_hit.delete(found);
+    end
+  endtask
+
+  task automatic expect_err(err_event_t expected);
+    for (int wait_cycles = 0; wait_cycles < TIMEOUT && seen_err.size() == 0; wait_cycles++) begin
+      @(posedge clk);
+    end
+    checks++;
+    if (seen_err.size() == 0) begin
+      fail($sformatf("no log event, expected %p", expected));
+    end else begin
+      if (seen_err[0] !== expected) begin
+        fail($sformatf("log event %p, expected %p", seen_err[0], expected));
+      end
+      void'(seen_err.pop_front());
+    end
+  endtask
+
+  // Nothing else may come out after a case.
+  task automatic expect_quiet(string name);
+    repeat (TIMEOUT) @(posedge clk);
+    checks++;
+    if (seen_push.size() != 0 || seen_done.size() != 0 || seen_op.size() != 0 ||
+        seen_hit.size() != 0 || seen_err.size() != 0) begin
+      fail($sformatf(
+           "%s: unexpected output: %0d pushes, %0d responses, %0d stack operations, %0d hit writes, %0d log events",
+           name,
+           seen_push.size(),
+           seen_done.size(),
+           seen_op.size(),
+           seen_hit.size(),
+           seen_err.size()
+           ));
+      foreach (seen_push[i]) $display("  push %p", seen_push[i]);
+      foreach (seen_done[i]) $display("  response %p", seen_done[i]);
+      foreach (seen_op[i]) $display("  stack %p", seen_op[i]);
+      seen_push.delete();
+      seen_done.delete();
+      seen_op.delete();
+      seen_hit.delete();
+      seen_hit_slot.delete();
+      seen_err.delete();
+    end
+  endtask
+
+  // STIMULUS
+  task automatic send_new(int slot, child_ref_t root, ray_flags_t flags, fp32_t tmin, fp32_t tmax,
+                          int tag);
+    new_ray.slot <= slot_t'(slot);
+    new_ray.root <= root;
+    new_ray.flags <= flags;
+    new_ray.tmin <= tmin;
+    new_ray.tmax <= tmax;
+    new_ray.tag <= tag_t'(tag);
+    new_valid <= 1'b1;
+    do @(negedge clk); while (!new_ready);
+    @(posedge clk);
+    new_valid <= 1'b0;
+  endtask
+
+  // Pipe results are queued and driven one a cycle by the driver below.
+  box_out_t   box_send  [$];
+  tri_out_t   tri_send  [$];
+  xform_out_t xform_send[$];
+
+  always @(posedge clk) begin
+    box_valid <= box_send.size() != 0;
+    if (box_send.size() != 0) box_out <= box_send.pop_front();
+    tri_valid <= tri_send.size() != 0;
+    if (tri_send.size() != 0) tri_out <= tri_send.pop_front();
+    xform_valid <= xform_send.size() != 0;
+    if (xform_send.size() != 0) xform_out <= xform_send.pop_front();
+  end
+
+  task automatic drain_results();
+    while (box_send.size() != 0 || tri_send.size() != 0 || xform_send.size() != 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic void queue_box(int slot, int count, child_ref_t c0 = '0, child_ref_t c1 = '0,
+                                    child_ref_t c2 = '0, child_ref_t c3 = '0);
+    box_out_t result;
+    result.slot  = slot_t'(slot);
+    result.count = 3'(count);
+    result.child = {c3, c2, c1, c0};
+    box_send.push_back(result);
+    sent_box++;
+  endfunction
+
+  task automatic send_box(int slot, int count, child_ref_t c0 = '0, child_ref_t c1 = '0,
+                          child_ref_t c2 = '0, child_ref_t c3 = '0);
+    queue_box(slot, count, c0, c1, c2, c3);
+    drain_results();
+  endtask
+
+  task automatic send_tri(int slot, logic commit, tri_hit_t commit_hit, logic terminate, logic cand,
+                          logic cand_index, tri_hit_t cand_hit);
+    tri_out_t result;
+    result.slot = slot_t'(slot);
+    result.commit = commit;
+    result.commit_hit = commit_hit;
+    result.terminate = terminate;
+    result.cand = cand;
+    result.cand_index = cand_index;
+    result.cand_hit = cand_hit;
+    tri_send.push_back(result);
+    sent_tri++;
+    drain_results();
+  endtask
+
+  task automatic send_tri_empty(int slot);
+    send_tri(slot, 1'b0, '0, 1'b0, 1'b0, 1'b0, '0);
+  endtask
+
+  task automatic send_xform(int slot, xform_result_e result, child_ref_t root, int inst_id,
+                            int user_id);
+    xform_out_t message;
+    message.slot = slot_t'(slot);
+    message.result = result;
+    message.blas_root = root;
+    message.inst_id = INST_W'(inst_id);
+    message.user_id = USER_W'(user_id);
+    message.inst_flags = 8'h0;
+    xform_send.push_back(message);
+    sent_xform++;
+    drain_results();
+  endtask
+
+  task automatic send_ferr(int slot, status_e status, int line);
+    ferr.slot   <= slot_t'(slot);
+    ferr.status <= status;
+    ferr.line   <= line_t'(line);
+    ferr_valid  <= 1'b1;
+    do @(negedge clk); while (!ferr_ready);
+    @(posedge clk);
+    ferr_valid <= 1'b0;
+  endtask
+
+  // A resume reaches traversal control no sooner than this after its
+  // candidate, because it passes the return unit and the shader.
+  localparam int RESUME_DELAY = 4;
+
+  task automatic send_cmd(int slot, resume_cmd_e command, fp32_t t = '0);
+    repeat (RESUME_DELAY) @(posedge clk);
+    cmd.slot <= slot_t'(slot);
+    cmd.cmd <= command;
+    cmd.t <= t;
+    cmd_valid <= 1'b1;
+    do @(negedge clk); while (!cmd_ready);
+    @(posedge clk);
+    cmd_valid <= 1'b0;
+  endtask
+
+  // CASES
+  // A box result with a filtered child, a leaf of three triangles over two
+  // lines, then pops down to an empty TLAS stack.
+  task automatic case_box_and_leaf();
+    localparam int S = 3;
+    localparam int TAG = 'h1234;
+    localparam ray_flags_t FLAGS = 16'(1 << RF_SKIP_PROCEDURAL);
+    send_new(S, node_ref('h100), FLAGS, '0, F_10, TAG);
+    expect_hit(S, 1'b0, fresh(F_10));
+    expect_push(fetch(S, FETCH_NODE, 'h100, MODE_TLAS, .first(1'b1)));
+
+    send_box(S, 4, tri_ref(3, 'h200), proc_ref(7), node_ref('h300), node_ref('h400));
+    expect_op(push_op(S, 0, 2, node_ref('h400), node_ref('h300)));
+    expect_push(fetch(S, FETCH_TRI, 'h200, MODE_TLAS, .mask(2'b11)));
+
+    send_tri(S, 1'b1, tri_found(F_5, F_0_5, 32'h3E80_0000, 'h77, 1'b1), 1'b0, 1'b0, 1'b0, '0);
+    expect_hit(S, 1'b1, tri_fields(F_5, F_0_5, 32'h3E80_0000, 'h77, 1'b1));
+    expect_push(fetch(S, FETCH_TRI, 'h201, MODE_TLAS, .mask(2'b01)));
+
+    send_tri_empty(S);
+    expect_op(pop_op(S, 2));
+    expect_push(fetch(S, FETCH_NODE, 'h300, MODE_TLAS));
+
+    send_box(S, 0);
+    expect_op(pop_op(S, 1));
+    expect_push(fetch(S, FETCH_NODE, 'h400, MODE_TLAS));
+
+    send_box(S, 0);
+    expect_done(final_done(S, TAG, ST_HIT));
+    expect_quiet("box and leaf");
+  endtask
+
+  // Non-opaque triangles: ignore, accept and end.
+  task automatic case_triangle_candidates();
+    localparam int S = 5;
+    localparam int TAG = 'h0505;
+    hit_t first_cand;
+    hit_t second_cand;
+    hit_t third_cand;
+    first_cand  = tri_fields(F_2, F_0_5, F_0_5, 'h50, 1'b0);
+    second_cand = tri_fields(F_3, '0, F_0_5, 'h51, 1'b1);
+    third_cand  = tri_fields(F_1_5, F_0_5, '0, 'h52, 1'b1);
+    send_new(S, tri_ref(4, 'h500), '0, '0, F_10, TAG);
+    expect_hit(S, 1'b0, fresh(F_10));
+    expect_push(fetch(S, FETCH_TRI, 'h500, MODE_TLAS, .mask(2'b11), .first(1'b1)));
+
+    send_tri(S, 1'b0, '0, 1'b0, 1'b1, 1'b0, tri_found(F_2, F_0_5, F_0_5, 'h50, 1'b0));
+    expect_done(cand_done(S, TAG, first_cand));
+    expect_quiet("first candidate waits");
+
+    send_cmd(S, CMD_IGNORE);
+    expect_push(fetch(S, FETCH_TRI, 'h500, MODE_TLAS, .mask(2'b10)));
+
+    send_tri(S, 1'b0, '0, 1'b0, 1'b1, 1'b1, tri_found(F_3, '0, F_0_5, 'h51, 1'b1));
+    expect_done(cand_done(S, TAG, second_cand));
+
+    send_cmd(S, CMD_ACCEPT);
+    expect_hit(S, 1'b1, second_cand);
+    expect_push(fetch(S, FETCH_TRI, 'h501, MODE_TLAS, .mask(2'b11)));
+
+    send_tri(S, 1'b0, '0, 1'b0, 1'b1, 1'b0, tri_found(F_1_5, F_0_5, '0, 'h52, 1'b1));
+    expect_done(cand_done(S, TAG, third_cand));
+
+    send_cmd(S, CMD_END);
+    expect_hit(S, 1'b1, third_cand);
+    expect_done(final_done(S, TAG, ST_HIT));
+    expect_quiet("triangle candidates");
+  endtask
+
+  // An opaque commit and a candidate in one line, then the rest of the leaf.
+  task automatic case_commit_then_candidate();
+    localparam int S = 4;
+    localparam int TAG = 'h0404;
+    hit_t cand;
+    cand = tri_fields(F_1, '0, '0, 'h41, 1'b0);
+    send_new(S, tri_ref(3, 'h480), '0, '0, F_10, TAG);
+    expect_hit(S, 1'b0, fresh(F_10));
+    expect_push(fetch(S, FETCH_TRI, 'h480, MODE_TLAS, .mask(2'b11), .first(1'b1)));
+
+    send_tri(S, 1'b1, tri_found(F_2, F_0_5, F_0_5, 'h40, 1'b1), 1'b0, 1'b1, 1'b1, tri_found(
+             F_1, '0, '0, 'h41, 1'b0));
+    expect_hit(S, 1'b1, tri_fields(F_2, F_0_5, F_0_5, 'h40, 1'b1));
+    expect_done(cand_done(S, TAG, cand));
+
+    // command code 3 acts as ignore, and nothing is left in line 0, so line 1
+    // with its single triangle follows
+    send_cmd(S, resume_cmd_e'(2'd3));
+    expect_push(fetch(S, FETCH_TRI, 'h481, MODE_TLAS, .mask(2'b01)));
+
+    send_tri_empty(S);
+    expect_done(final_done(S, TAG, ST_HIT));
+    expect_quiet("commit then candidate");
+  endtask
+
+  // Procedural candidates: accept out of range, accept in range, end out of range.
+  task automatic case_procedural();
+    localparam int S = 6;
+    localparam int TAG = 'h0606;
+    localparam int S2 = 7;
+    localparam int TAG2 = 'h0707;
+    send_new(S, node_ref('h600), '0, F_1, F_10, TAG);
+    expect_hit(S, 1'b0, fresh(F_10));
+    expect_push(fetch(S, FETCH_NODE, 'h600, MODE_TLAS, .first(1'b1)));
+
+    send_box(S, 2, proc_ref('h11), node_ref('h610));
+    expect_op(push_op(S, 0, 1, node_ref('h610)));
+    expect_done(cand_done(S, TAG, proc_fields(F_10, 'h11)));
+
+    send_cmd(S, CMD_ACCEPT, F_20);
+    expect_op(pop_op(S, 1));
+    expect_push(fetch(S, FETCH_NODE, 'h610, MODE_TLAS));
+
+    send_box(S, 1, proc_ref('h12));
+    expect_done(cand_done(S, TAG, proc_fields(F_10, 'h12)));
+
+    send_cmd(S, CMD_ACCEPT, F_4);
+    expect_hit(S, 1'b1, proc_fields(F_4, 'h12));
+    expect_done(final_done(S, TAG, ST_HIT));
+    expect_quiet("procedural accept");
+
+    // a procedural root, ended below tmin
+    send_new(S2, proc_ref('h21), '0, F_1, F_10, TAG2);
+    expect_hit(S2, 1'b0, fresh(F_10));
+    expect_done(cand_done(S2, TAG2, proc_fields(F_10, 'h21)));
+
+    send_cmd(S2, CMD_END, F_0_5);
+    expect_done(final_done(S2, TAG2, ST_MISS));
+    expect_quiet("procedural end");
+  endtask
+
+  // The fourth visit would exceed a limit of three.
+  task automatic case_visit_limit();
+    localparam int S = 8;
+    localparam int TAG = 'h0808;
+    visit_limit = 3;
+    send_new(S, node_ref('h800), '0, '0, F_10, TAG);
+    expect_hit(S, 1'b0, fresh(F_10));
+    expect_push(fetch(S, FETCH_NODE, 'h800, MODE_TLAS, .first(1'b1)));
+
+    send_box(S, 2, node_ref('h810), node_ref('h820));
+    expect_op(push_op(S, 0, 1, node_ref('h820)));
+    expect_push(fetch(S, FETCH_NODE, 'h810, MODE_TLAS));
+
+    send_box(S, 1, node_ref('h830));
+    expect_push(fetch(S, FETCH_NODE, 'h830, MODE_TLAS));
+
+    send_box(S, 0);
+    expect_op(pop_op(S, 1));
+    expect_done(final_done(S, TAG, ST_VISIT_LIMIT));
+    expect_quiet("visit limit");
+    visit_limit = 4096;
+  endtask
+
+  // BLAS entry with a continuation, a commit inside the instance, BLAS exit
+  // to the continuation, then a masked and a bad instance.
+  task automatic case_instances();
+    localparam int S = 9;
+    localparam int TAG = 'h0909;
+    localparam int USER = 'hABCDE;
+    send_new(S, node_ref('h900), '0, '0, F_10, TAG);
+    expect_hit(S, 1'b0, fresh(F_10));
+    expect_push(fetch(S, FETCH_NODE, 'h900, MODE_TLAS, .first(1'b1)));
+
+    send_box(S, 3, inst_ref('h40), inst_ref('h43), node_ref('h950));
+    expect_op(push_op(S, 0, 2, node_ref('h950), inst_ref('h43)));
+    expect_push(fetch(S, FETCH_INST, 'h20, MODE_TLAS));
+
+    send_xform(S, XF_ENTER, node_ref('hA00), 'h40, USER);
+    expect_op(pop_op(S, 2));
+    expect_push(fetch(S, FETCH_NODE, 'hA00, MODE_BLAS, .express(1'b1)));
+
+    send_box(S, 2, tri_ref(1, 'hA10), node_ref('hA20));
+    expect_op(push_op(S, 1, 1, node_ref('hA20)));
+    expect_push(fetch(S, FETCH_TRI, 'hA10, MODE_BLAS, .mask(2'b01)));
+
+    send_tri(S, 1'b1, tri_found(F_7, F_0_5, F_0_5, 'h99, 1'b1), 1'b0, 1'b0, 1'b0, '0);
+    expect_hit(S, 1'b1, tri_fields(F_7, F_0_5, F_0_5, 'h99, 1'b1, 1'b1, 'h40, USER));
+    expect_op(pop_op(S, 2));
+    expect_push(fetch(S, FETCH_NODE, 'hA20, MODE_BLAS));
+
+    // the stack is at the boundary: leave the BLAS for the continuation
+    send_box(S, 0);
+    expect_push(fetch(S, FETCH_INST, 'h21, MODE_TLAS, .half(1'b1), .express(1'b1)));
+
+    send_xform(S, XF_MASKED, node_ref('hB00), 'h43, USER);
+    expect_op(pop_op(S, 1));
+    expect_push(fetch(S, FETCH_NODE, 'h950, MODE_TLAS));
+
+    send_box(S, 1, inst_ref('h44));
+    expect_push(fetch(S, FETCH_INST, 'h22, MODE_TLAS));
+
+    send_xform(S, XF_BAD, node_ref('hC00), 'h44, USER);
+    expect_err('{code: ST_BAD_MATRIX, slot: slot_t'(S), tag: tag_t'(TAG), info: 32'h44});
+    expect_done(final_done(S, TAG, ST_HIT));
+    expect_quiet("instances");
+  endtask
+
+  // BLAS entry at depth 0, nested instance, filtered BLAS root, exit with no
+  // continuation, and a procedural BLAS root.
+  task automatic case_instance_edges();
+    localparam int USER = 'h12345;
+    send_new(10, inst_ref('h50), '0, '0, F_10, 'h0A0A);
+    expect_hit(10, 1'b0, fresh(F_10));
+    expect_push(fetch(10, FETCH_INST, 'h28, MODE_TLAS, .first(1'b1)));
+    send_xform(10, XF_ENTER, node_ref('hB00), 'h50, USER);
+    expect_push(fetch(10, FETCH_NODE, 'hB00, MODE_BLAS, .express(1'b1)));
+    send_box(10, 1, inst_ref('h60));
+    expect_done(final_done(10, 'h0A0A, ST_NESTED_INSTANCE));
+    expect_quiet("nested instance");
+
+    send_new(11, inst_ref('h52), 16'(1 << RF_SKIP_PROCEDURAL), '0, F_10, 'h0B0B);
+    expect_hit(11, 1'b0, fresh(F_10));
+    expect_push(fetch(11, FETCH_INST, 'h29, MODE_TLAS, .first(1'b1)));
+    send_xform(11, XF_ENTER, proc_ref('h99), 'h52, USER);
+    expect_done(final_done(11, 'h0B0B, ST_MISS));
+    expect_quiet("filtered BLAS root");
+
+    send_new(12, inst_ref('h54), '0, '0, F_10, 'h0C0C);
+    expect_hit(12, 1'b0, fresh(F_10));
+    expect_push(fetch(12, FETCH_INST, 'h2A, MODE_TLAS, .first(1'b1)));
+    send_xform(12, XF_ENTER, node_ref('hC00), 'h54, USER);
+    expect_push(fetch(12, FETCH_NODE, 'hC00, MODE_BLAS, .express(1'b1)));
+    send_box(12, 0);
+    expect_done(final_done(12, 'h0C0C, ST_MISS));
+    expect_quiet("exit without continuation");
+
+    // procedural BLAS root under a TLAS node: the candidate carries the
+    // instance, and the pop after it leaves the BLAS for the continuation
+    send_new(17, node_ref('h1700), '0, F_1, F_10, 'h1111);
+    expect_hit(17, 1'b0, fresh(F_10));
+    expect_push(fetch(17, FETCH_NODE, 'h1700, MODE_TLAS, .first(1'b1)));
+    send_box(17, 2, inst_ref('h70), node_ref('h1710));
+    expect_op(push_op(17, 0, 1, node_ref('h1710)));
+    expect_push(fetch(17, FETCH_INST, 'h38, MODE_TLAS));
+    send_xform(17, XF_ENTER, proc_ref('h5), 'h70, USER);
+    expect_op(pop_op(17, 1));
+    expect_done(cand_done(17, 'h1111, proc_fields(F_10, 'h5, 1'b1, 'h70, USER)));
+    send_cmd(17, CMD_ACCEPT, F_3);
+    expect_hit(17, 1'b1, proc_fields(F_3, 'h5, 1'b1, 'h70, USER));
+    expect_push(fetch(17, FETCH_NODE, 'h1710, MODE_TLAS, .express(1'b1)));
+    send_box(17, 0);
+    expect_done(final_done(17, 'h1111, ST_HIT));
+    expect_quiet("procedural BLAS root");
+  endtask
+
+  // Three pushes per node until the ring of sixteen is full.
+  task automatic case_stack_overflow();
+    localparam int S = 13;
+    localparam int TAG = 'h0D0D;
+    int depth;
+    int base;
+    send_new(S, node_ref('hD00), '0, '0, F_10, TAG);
+    expect_hit(S, 1'b0, fresh(F_10));
+    expect_push(fetch(S, FETCH_NODE, 'hD00, MODE_TLAS, .first(1'b1)));
+    depth = 0;
+    for (int level = 1; level <= 5; level++) begin
+      base = 'hD00 + 'h10 * level;
+      send_box(S, 4, node_ref(base), node_ref(base + 1), node_ref(base + 2), node_ref(base + 3));
+      expect_op(push_op(S, depth, 3, node_ref(base + 3), node_ref(base + 2), node_ref(base + 1)));
+      expect_push(fetch(S, FETCH_NODE, base, MODE_TLAS));
+      depth += 3;
+    end
+    send_box(S, 2, node_ref('hE00), node_ref('hE01));
+    expect_op(push_op(S, 15, 1, node_ref('hE01)));
+    expect_push(fetch(S, FETCH_NODE, 'hE00, MODE_TLAS));
+
+    send_box(S, 2, node_ref('hE10), node_ref('hE11));
+    expect_done(final_done(S, TAG, ST_STACK_OVERFLOW));
+    expect_quiet("stack overflow");
+  endtask
+
+  // Fetch ending, filtered TLAS root and terminate on first hit.
+  task automatic case_endings();
+    send_new(14, node_ref('hE00), '0, '0, F_10, 'h0E0E);
+    expect_hit(14, 1'b0, fresh(F_10));
+    expect_push(fetch(14, FETCH_NODE, 'hE00, MODE_TLAS, .first(1'b1)));
+    send_ferr(14, ST_WINDOW, 'hE00);
+    begin
+      done_t expected;
+      expected = final_done(14, 'h0E0E, ST_WINDOW);
+      expected.info = 32'hE00;
+      expect_done(expected);
+    end
+    expect_quiet("fetch ending");
+
+    send_new(15, tri_ref(2, 'hF00), 16'(1 << RF_SKIP_TRIANGLES), '0, F_10, 'h0F0F);
+    expect_hit(15, 1'b0, fresh(F_10));
+    expect_done(final_done(15, 'h0F0F, ST_MISS));
+    expect_quiet("filtered TLAS root");
+
+    send_new(16, tri_ref(2, 'h1000), 16'(1 << RF_TERMINATE_ON_FIRST_HIT), '0, F_10, 'h1010);
+    expect_hit(16, 1'b0, fresh(F_10));
+    expect_push(fetch(16, FETCH_TRI, 'h1000, MODE_TLAS, .mask(2'b11), .first(1'b1)));
+    send_tri(16, 1'b1, tri_found(F_4, '0, '0, 'h3, 1'b1), 1'b1, 1'b0, 1'b0, '0);
+    expect_hit(16, 1'b1, tri_fields(F_4, '0, '0, 'h3, 1'b1));
+    expect_done(final_done(16, 'h1010, ST_HIT));
+    expect_quiet("terminate on first hit");
+  endtask
+
+  // Results every cycle from many rays while a new ray waits: the new ray
+  // must get in within eight cycles, and every ray still ends.
+  task automatic case_busy();
+    localparam int FIRST = 32;
+    localparam int RAYS = 40;
+    int waited;
+    for (int s = FIRST; s < FIRST + RAYS; s++) begin
+      send_new(s, node_ref('h2000 + s), '0, '0, F_10, s);
+      expect_hit(s, 1'b0, fresh(F_10));
+      expect_push(fetch(s, FETCH_NODE, 'h2000 + s, MODE_TLAS, .first(1'b1)));
+    end
+    for (int s = FIRST; s < FIRST + RAYS; s++) begin
+      queue_box(s, 2, node_ref('h3000 + s), node_ref('h4000 + s));
+    end
+    drain_results();
+    for (int s = FIRST; s < FIRST + RAYS; s++) begin
+      expect_op(push_op(s, 0, 1, node_ref('h4000 + s)));
+      expect_push(fetch(s, FETCH_NODE, 'h3000 + s, MODE_TLAS));
+    end
+
+    // every result pops, with a new ray knocking all the while
+    fork
+      begin
+        for (int s = FIRST; s < FIRST + RAYS; s++) begin
+          queue_box(s, 0);
+        end
+        drain_results();
+      end
+      begin
+        repeat (4) @(posedge clk);
+        new_ray.slot <= slot_t'(200);
+        new_ray.root <= node_ref('h5000);
+        new_ray.flags <= '0;
+        new_ray.tmin <= '0;
+        new_ray.tmax <= F_10;
+        new_ray.tag <= tag_t'(200);
+        new_valid <= 1'b1;
+        waited = 0;
+        do begin
+          @(negedge clk);
+          waited++;
+        end while (!new_ready);
+        @(posedge clk);
+        new_valid <= 1'b0;
+        checks++;
+        if (waited > 8) fail($sformatf("new ray waited %0d cycles behind results", waited));
+      end
+    join
+    for (int s = FIRST; s < FIRST + RAYS; s++) begin
+      expect_op(pop_op(s, 1));
+      expect_push(fetch(s, FETCH_NODE, 'h4000 + s, MODE_TLAS));
+    end
+    expect_hit(200, 1'b0, fresh(F_10));
+    expect_push(fetch(200, FETCH_NODE, 'h5000, MODE_TLAS, .first(1'b1)));
+    for (int s = FIRST; s < FIRST + RAYS; s++) begin
+      send_box(s, 0);
+    end
+    send_ferr(200, ST_AXI_READ, 'h5000);
+    for (int s = FIRST; s < FIRST + RAYS; s++) begin
+      expect_done(final_done(s, s, ST_MISS));
+    end
+    begin
+      done_t expected;
+      expected = final_done(200, 200, ST_AXI_READ);
+      expected.info = 32'h5000;
+      expect_done(expected);
+    end
+    expect_quiet("busy");
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    visit_limit = 4096;
+    new_valid = 1'b0;
+    new_ray = '0;
+    ferr_valid = 1'b0;
+    ferr = '0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    case_box_and_leaf();
+    case_triangle_candidates();
+    case_commit_then_candidate();
+    case_procedural();
+    case_visit_limit();
+    case_instances();
+    case_instance_edges();
+    case_stack_overflow();
+    case_endings();
+    case_busy();
+
+    checks++;
+    if (box_credits != sent_box || tri_credits != sent_tri || xform_credits != sent_xform) begin
+      fail($sformatf(
+           "credits box %0d/%0d tri %0d/%0d xform %0d/%0d",
+           box_credits,
+           sent_box,
+           tri_credits,
+           sent_tri,
+           xform_credits,
+           sent_xform
+           ));
+    end
+    if (errors == 0) begin
+      $display("PASS tb_trav: %0d checks", checks);
+    end else begin
+      $display("FAIL tb_trav: %0d errors in %0d checks", errors, checks);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule
