@@ -123,7 +123,8 @@ Field       Bits   Meaning
                    ``inst_valid``, ``inst_id`` (30 bits), ``user_id`` (24 bits)
 ==========  =====  ==============================================================
 
-A final response with status HIT carries the closest committed hit. Every
+A candidate has status 0. A final response with status HIT carries the
+closest committed hit. Every
 other final response has ``hit`` = 0 and all fields zero. A candidate has
 ``hit`` = 1. A triangle candidate carries its own t, u, v, primitive ID and
 facing. A procedural candidate carries ``prim_kind`` = 1, ``prim_id`` = the
@@ -463,7 +464,9 @@ Node
 The box test orders the entered children nearest first. Children removed by
 the skip filters are dropped. With no child left the walk pops. Otherwise the
 nearest is taken next and the others are pushed farthest first, so the
-second nearest ends up on top of the stack.
+second nearest ends up on top of the stack. The pushes come first, so a node
+whose other children do not fit ends the ray with STACK_OVERFLOW before its
+nearest child is taken.
 
 Triangle leaf
 ~~~~~~~~~~~~~

@@ -37,7 +37,9 @@ package xrt_pkg;
       xform_fifo_depth: 48
   };
 
-  // Small sizes for proofs, layout trials and fast unit tests.
+  // Small sizes for proofs, layout trials and fast unit tests. The shipped
+  // build does not use it.
+  /* verilator lint_off UNUSEDPARAM */
   localparam xrt_cfg_t XRT_CFG_SMALL = '{
       num_slots: 16,
       num_mshr: 8,
@@ -53,6 +55,7 @@ package xrt_pkg;
       tri_fifo_depth: 64,
       xform_fifo_depth: 48
   };
+  /* verilator lint_on UNUSEDPARAM */
 
   // FIELD WIDTHS
 
@@ -68,7 +71,6 @@ package xrt_pkg;
   localparam int VISIT_W = 24;
   localparam int INST_W = 30;  // instance index, window offset in 64-byte units
   localparam int USER_W = 24;
-  localparam int LINE_BYTES = 128;
   localparam int LINE_BITS = 1024;
   localparam int BEAT_BITS = 256;
   localparam int BEATS_PER_LINE = LINE_BITS / BEAT_BITS;
@@ -97,6 +99,8 @@ package xrt_pkg;
 
   typedef logic [31:0] child_ref_t;
 
+  // Each helper reads only its own field of the reference.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic ref_type_e ref_type(child_ref_t child);
     return ref_type_e'(child[31:30]);
   endfunction
@@ -105,6 +109,7 @@ package xrt_pkg;
   function automatic logic [2:0] ref_tri_count(child_ref_t child);
     return {1'b0, child[29:28]} + 3'd1;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     logic [127:0] reserved;

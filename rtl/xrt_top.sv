@@ -177,6 +177,9 @@ module xrt_top
 
   // MEMORY PORT
 
+  // The stack side of the memory port is tied off until the stack spills,
+  // so its responses are unread.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic fill_ar_valid;
   logic fill_ar_ready;
   slot_t fill_ar_slot;
@@ -191,6 +194,7 @@ module xrt_top
   beat_data_t spill_data;
   logic spill_b_valid;
   logic spill_b_error;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   xrt_mem_port #(
       .CFG(CFG),
