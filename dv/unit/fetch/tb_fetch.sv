@@ -1,0 +1,1070 @@
+// Self-checking testbench of the node fetch unit behind the memory port.
+module tb_fetch;
+  import xrt_pkg::*;
+
+`ifdef FETCH_TB_DEFAULT
+  localparam xrt_cfg_t CFG = XRT_CFG_DEFAULT;
+`else
+  localparam xrt_cfg_t CFG = XRT_CFG_SMALL;
+`endif
+
+  localparam int Slots = CFG.num_slots;
+  localparam int Regs = CFG.num_mshr;
+  localparam int CacheLines = CFG.cache_sets * CFG.cache_ways;
+  localparam int Pipes = 3;
+  localparam addr_t WindowBase = 48'h0012_3456_7880;
+  localparam int MaxLines = 4096;  // model arrays cover line numbers below this
+  localparam int DrainLimit = 200000;
+
+  // CLOCK AND RESET
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  // DUT
+
+  logic [LINE_W:0] window_lines;
+  logic invalidate;
+  logic pick_valid;
+  logic pick_ready;
+  fetch_req_t pick;
+  logic ray_rd_valid;
+  slot_t ray_rd_slot;
+  mode_e ray_rd_mode;
+  pipe_ray_t ray_rd_data;
+  logic box_valid;
+  box_in_t box_in;
+  logic box_credit;
+  logic tri_valid;
+  tri_in_t tri_in;
+  logic tri_credit;
+  logic xform_valid;
+  xform_in_t xform_in;
+  logic xform_credit;
+  logic err_valid;
+  logic err_ready;
+  fetch_err_t err;
+  logic node_ar_valid;
+  logic node_ar_ready;
+  logic [MSHR_W-1:0] node_ar_id;
+  line_t node_ar_line;
+  logic node_r_valid;
+  logic [MSHR_W-1:0] node_r_id;
+  beat_data_t node_r_data;
+  logic node_r_error;
+  logic node_r_last;
+  logic fetch_busy;
+  logic perf_hit;
+  logic perf_miss;
+  logic fill_r_valid;
+  beat_data_t fill_r_data;
+  logic fill_r_error;
+  logic fill_ar_ready;
+  logic spill_ready;
+  logic spill_b_valid;
+  logic spill_b_error;
+  logic outstanding;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+
+  xrt_fetch #(
+      .CFG(CFG)
+  ) u_fetch (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .window_lines(window_lines),
+      .invalidate  (invalidate),
+      .pick_valid  (pick_valid),
+      .pick_ready  (pick_ready),
+      .pick        (pick),
+      .ray_rd_valid(ray_rd_valid),
+      .ray_rd_slot (ray_rd_slot),
+      .ray_rd_mode (ray_rd_mode),
+      .ray_rd_data (ray_rd_data),
+      .box_valid   (box_valid),
+      .box_in      (box_in),
+      .box_credit  (box_credit),
+      .tri_valid   (tri_valid),
+      .tri_in      (tri_in),
+      .tri_credit  (tri_credit),
+      .xform_valid (xform_valid),
+      .xform_in    (xform_in),
+      .xform_credit(xform_credit),
+      .err_valid   (err_valid),
+      .err_ready   (err_ready),
+      .err         (err),
+      .ar_valid    (node_ar_valid),
+      .ar_ready    (node_ar_ready),
+      .ar_id       (node_ar_id),
+      .ar_line     (node_ar_line),
+      .r_valid     (node_r_valid),
+      .r_id        (node_r_id),
+      .r_data      (node_r_data),
+      .r_error     (node_r_error),
+      .r_last      (node_r_last),
+      .busy        (fetch_busy),
+      .perf_hit    (perf_hit),
+      .perf_miss   (perf_miss)
+  );
+
+  xrt_mem_port #(
+      .CFG(CFG)
+  ) u_mem_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .window_base  (WindowBase),
+      .window_lines (window_lines),
+      .spill_base   (WindowBase),
+      .node_ar_valid(node_ar_valid),
+      .node_ar_ready(node_ar_ready),
+      .node_ar_id   (node_ar_id),
+      .node_ar_line (node_ar_line),
+      .node_r_valid (node_r_valid),
+      .node_r_id    (node_r_id),
+      .node_r_data  (node_r_data),
+      .node_r_error (node_r_error),
+      .node_r_last  (node_r_last),
+      .fill_ar_valid(1'b0),
+      .fill_ar_ready(fill_ar_ready),
+      .fill_ar_slot ('0),
+      .fill_ar_block('0),
+      .fill_r_valid (fill_r_valid),
+      .fill_r_data  (fill_r_data),
+      .fill_r_error (fill_r_error),
+      .spill_valid  (1'b0),
+      .spill_ready  (spill_ready),
+      .spill_slot   ('0),
+      .spill_block  ('0),
+      .spill_data   ('0),
+      .spill_b_valid(spill_b_valid),
+      .spill_b_error(spill_b_error),
+      .outstanding  (outstanding),
+      .axi_req      (axi_req),
+      .axi_rsp      (axi_rsp)
+  );
+
+  // REFERENCE CONTENTS
+
+  function automatic logic [31:0] mix(logic [31:0] value);
+    logic [31:0] x;
+    x = value;
+    x = x ^ (x >> 16);
+    x = x * 32'h7FEB_352D;
+    x = x ^ (x >> 15);
+    x = x * 32'h846C_A68B;
+    x = x ^ (x >> 16);
+    return x;
+  endfunction
+
+  function automatic line_data_t line_value(line_t line, int epoch);
+    line_data_t value;
+    for (int w = 0; w < LINE_BITS / 32; w++) begin
+      value[w*32+:32] = mix({line[22:0], 5'(w), 4'(epoch)} ^ 32'h5bd1_e995);
+    end
+    return value;
+  endfunction
+
+  function automatic pipe_ray_t ray_value(slot_t slot, mode_e mode);
+    logic [((($bits(pipe_ray_t) + 31) / 32) * 32)-1:0] bits;
+    for (int w = 0; w < ($bits(pipe_ray_t) + 31) / 32; w++) begin
+      bits[w*32+:32] = mix({8'h3c, slot, 7'(w), 1'(mode), 8'h11});
+    end
+    return pipe_ray_t'(bits[$bits(pipe_ray_t)-1:0]);
+  endfunction
+
+  // TEST KNOBS
+
+  string test_name;
+  int line_space;  // picks draw lines below this
+  int outside_pct;  // picks outside the window
+  int pick_pct;
+  int picks_total;
+  int ar_ready_pct;
+  int latency_min;
+  int latency_max;
+  int error_pct;  // bursts with an error beat
+  int error_beat_zero;  // error always on the first beat
+  int beat_pct;  // R beat offered in a cycle
+  int credit_delay_max;
+  int err_ready_pct;
+  int inst_pct;
+  int hold_r;  // R beats held back until released
+  int invalidate_every;  // picks between idle invalidates, 0 for none
+  int reset_at;  // cycle of a reset under traffic, 0 for none
+  int error_line;  // the next read of this line fails, -1 for none
+  int err_ready_force;  // -1 random, else the value of err_ready
+  int credit_hold;  // credits are kept back while set
+
+  // MODEL STATE
+
+  int cycle;
+  int debug;
+  int errors;
+  int epoch;
+  int picks_issued;
+  int random_issued;
+  int picks_done;
+  int picks_since_invalidate;
+  logic draining;
+  logic want_invalidate;
+
+  fetch_req_t forced[$];  // directed picks, issued ahead of random ones
+  logic slot_busy[Slots];
+  fetch_req_t slot_req[Slots];
+  int slot_time[Slots];
+
+  typedef struct {
+    int id;
+    line_t line;
+    int beat;
+    int ready_time;
+    logic error;
+    int error_beat;
+    logic hold;
+    logic hold_last;  // beats before the last may go
+  } burst_t;
+
+  burst_t bursts[$];
+  logic id_open[Regs];
+  int line_open[MaxLines];  // bursts in flight for the line
+  logic line_waiting[MaxLines];  // completed clean burst not yet delivered
+  typedef struct {
+    line_t line;
+    int done_time;
+    int first_end;  // first AXI_READ end of the line after the burst, 0 before it
+  } failed_read_t;
+
+  failed_read_t failed_reads[$];
+  int reads_open;
+  int reads_open_max;
+  int ar_count;
+
+  int credit_due[Pipes][$];
+  int credits_used[Pipes];
+  int credit_limit[Pipes];
+
+  int delivered_pipe[Pipes];
+  int ended_window;
+  int ended_axi;
+  int hit_count;
+  int miss_count;
+
+  // Directed timing checks
+  int watch_line;
+  int watch_done_time;
+  int watch_delivered;
+  int watch_limit;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("%0d: ERROR %s", cycle, message);
+  endfunction
+
+  function automatic int pipe_of(fetch_kind_e kind);
+    return (kind == FETCH_NODE) ? 0 : (kind == FETCH_TRI) ? 1 : 2;
+  endfunction
+
+  // DELIVERY CHECKS
+
+  function automatic void complete(slot_t slot, int pipe);
+    fetch_req_t req;
+    if (int'(slot) >= Slots || !slot_busy[slot]) begin
+      fail($sformatf("delivery to slot %0d that has no pick in flight", slot));
+      return;
+    end
+    req = slot_req[slot];
+    if (pipe_of(req.kind) != pipe) fail($sformatf("slot %0d delivered to pipe %0d", slot, pipe));
+    if ({1'b0, req.line} >= window_lines)
+      fail($sformatf("slot %0d line outside window delivered", slot));
+    if (int'(req.line) < MaxLines) line_waiting[req.line] = 1'b0;
+    if (int'(req.line) == watch_line && watch_delivered == 0 && watch_done_time > 0) begin
+      watch_delivered = cycle;
+      if (cycle - watch_done_time > watch_limit) begin
+        fail($sformatf(
+             "line %0d delivered %0d cycles after its last beat, limit %0d",
+             req.line,
+             cycle - watch_done_time,
+             watch_limit
+             ));
+      end
+    end
+    credits_used[pipe]++;
+    if (credits_used[pipe] > credit_limit[pipe])
+      fail($sformatf("pipe %0d handed a line without a credit", pipe));
+    credit_due[pipe].push_back(cycle + $urandom_range(1, credit_delay_max));
+    delivered_pipe[pipe]++;
+    slot_busy[slot] = 1'b0;
+    picks_done++;
+  endfunction
+
+  function automatic void check_box();
+    fetch_req_t req;
+    pipe_ray_t  ray;
+    req = slot_req[box_in.slot];
+    ray = ray_value(box_in.slot, req.mode);
+    if (box_in.node != node_t'(line_value(req.line, epoch)))
+      fail($sformatf("box line %0d data wrong, slot %0d", req.line, box_in.slot));
+    if (box_in.origin != ray.rec.origin || box_in.rcp != ray.rec.rcp || box_in.tmin != ray.rec.tmin
+        || box_in.t_best != ray.t_best)
+      fail($sformatf("box ray record wrong, slot %0d", box_in.slot));
+  endfunction
+
+  function automatic void check_tri();
+    fetch_req_t req;
+    req = slot_req[tri_in.slot];
+    if (tri_in.tris != tri_line_t'(line_value(req.line, epoch)))
+      fail($sformatf("triangle line %0d data wrong, slot %0d", req.line, tri_in.slot));
+    if (tri_in.tri_mask != req.tri_mask)
+      fail($sformatf("triangle mask wrong, slot %0d", tri_in.slot));
+    if (tri_in.ray != ray_value(tri_in.slot, req.mode))
+      fail($sformatf("triangle ray record wrong, slot %0d", tri_in.slot));
+  endfunction
+
+  function automatic void check_xform();
+    fetch_req_t req;
+    pipe_ray_t ray;
+    line_data_t data;
+    inst_t inst;
+    req  = slot_req[xform_in.slot];
+    ray  = ray_value(xform_in.slot, req.mode);
+    data = line_value(req.line, epoch);
+    inst = req.half ? inst_t'(data[LINE_BITS-1:LINE_BITS/2]) : inst_t'(data[LINE_BITS/2-1:0]);
+    if (xform_in.inst != inst)
+      fail($sformatf("instance record %0d.%0d wrong, slot %0d", req.line, req.half, xform_in.slot));
+    if (xform_in.inst_id != {req.line[INST_W-2:0], req.half})
+      fail($sformatf("instance index wrong, slot %0d", xform_in.slot));
+    if (xform_in.origin != ray.rec.origin || xform_in.dir != ray.rec.dir || xform_in.tmin != ray.rec.tmin
+        || xform_in.flags != ray.rec.flags || xform_in.mask != ray.rec.mask)
+      fail($sformatf("instance ray wrong, slot %0d", xform_in.slot));
+  endfunction
+
+  function automatic void check_err();
+    fetch_req_t req;
+    if (int'(err.slot) >= Slots || !slot_busy[err.slot]) begin
+      fail($sformatf("ray end for slot %0d that has no pick in flight", err.slot));
+      return;
+    end
+    req = slot_req[err.slot];
+    if (err.line != req.line)
+      fail($sformatf("ray end line %0d, slot %0d asked for %0d", err.line, err.slot, req.line));
+    if (err.status == ST_WINDOW) begin
+      if ({1'b0, req.line} < window_lines)
+        fail($sformatf("WINDOW end for line %0d inside the window", req.line));
+      ended_window++;
+    end else if (err.status == ST_AXI_READ) begin
+      // The ray may have joined any failed read of its line that had not
+      // started ending its waiters when the ray was picked.
+      logic legal;
+      int   oldest;
+      legal  = 1'b0;
+      oldest = -1;
+      for (int i = 0; i < failed_reads.size(); i++) begin
+        if (failed_reads[i].line == req.line && failed_reads[i].done_time < cycle) begin
+          if (failed_reads[i].first_end == 0 || failed_reads[i].first_end >= slot_time[err.slot])
+            legal = 1'b1;
+          if (failed_reads[i].first_end == 0 && oldest < 0) oldest = i;
+        end
+      end
+      if (oldest >= 0) failed_reads[oldest].first_end = cycle;
+      if (!legal)
+        fail($sformatf(
+             "AXI_READ end of slot %0d with no failed read of line %0d it could have joined",
+             err.slot,
+             req.line
+             ));
+      ended_axi++;
+    end else begin
+      fail($sformatf("ray end with status %0d", err.status));
+    end
+    slot_busy[err.slot] = 1'b0;
+    picks_done++;
+  endfunction
+
+  // SCHEDULER, PIPES AND MEMORY MODEL
+
+  function automatic int idle_slot();
+    int start;
+    start = $urandom_range(0, Slots - 1);
+    for (int i = 0; i < Slots; i++) begin
+      int s;
+      s = (start + i) % Slots;
+      if (!slot_busy[s] && !(pick_valid && int'(pick.slot) == s)) return s;
+    end
+    return -1;
+  endfunction
+
+  function automatic fetch_req_t random_pick(int slot);
+    fetch_req_t req;
+    int roll;
+    req.slot = slot_t'(slot);
+    req.mode = mode_e'($urandom_range(0, 1));
+    roll = $urandom_range(0, 99);
+    req.kind = (roll < inst_pct) ? FETCH_INST : (roll < inst_pct + (100 - inst_pct) / 2) ? FETCH_NODE : FETCH_TRI;
+    req.half = 1'($urandom_range(0, 1));
+    req.tri_mask = 2'($urandom_range(0, 3));
+    if ($urandom_range(0, 99) < outside_pct) begin
+      req.line = ($urandom_range(0, 3) == 0) ? '1 :
+          line_t'(int'(window_lines) + $urandom_range(0, 7));
+    end else begin
+      req.line = line_t'($urandom_range(0, line_space - 1));
+    end
+    return req;
+  endfunction
+
+  function automatic void reset_model();
+    for (int s = 0; s < Slots; s++) slot_busy[s] = 1'b0;
+    for (int l = 0; l < MaxLines; l++) begin
+      line_open[l] = 0;
+      line_waiting[l] = 1'b0;
+    end
+    for (int i = 0; i < Regs; i++) id_open[i] = 1'b0;
+    bursts.delete();
+    failed_reads.delete();
+    forced.delete();
+    for (int p = 0; p < Pipes; p++) begin
+      credit_due[p].delete();
+      credits_used[p] = 0;
+    end
+    reads_open = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+      pick <= '0;
+      axi_rsp <= '0;
+      err_ready <= 1'b0;
+      box_credit <= 1'b0;
+      tri_credit <= 1'b0;
+      xform_credit <= 1'b0;
+    end else begin
+      // Hand-offs and ray ends seen at this edge
+      if (box_valid) begin
+        if (slot_busy[box_in.slot]) check_box();
+        complete(box_in.slot, 0);
+      end
+      if (tri_valid) begin
+        if (slot_busy[tri_in.slot]) check_tri();
+        complete(tri_in.slot, 1);
+      end
+      if (xform_valid) begin
+        if (slot_busy[xform_in.slot]) check_xform();
+        complete(xform_in.slot, 2);
+      end
+      if (err_valid && err_ready) check_err();
+      if (int'(box_valid) + int'(tri_valid) + int'(xform_valid) + int'(err_valid) > 1)
+        fail("more than one hand-off in a cycle");
+      if (perf_hit) hit_count++;
+      if (perf_miss) miss_count++;
+
+      // Picks
+      if (pick_valid && pick_ready) begin
+        slot_busy[pick.slot] = 1'b1;
+        slot_req[pick.slot]  = pick;
+        slot_time[pick.slot] = cycle;
+        picks_issued++;
+        picks_since_invalidate++;
+      end
+      if (!pick_valid || pick_ready) begin
+        int slot;
+        slot = idle_slot();
+        if (forced.size() > 0 && slot >= 0) begin
+          fetch_req_t req;
+          req = forced.pop_front();
+          req.slot = slot_t'(slot);
+          pick_valid <= 1'b1;
+          pick <= req;
+        end else if (!draining && !want_invalidate && random_issued < picks_total
+            && slot >= 0 && $urandom_range(
+                0, 99
+            ) < pick_pct) begin
+          pick_valid <= 1'b1;
+          pick <= random_pick(slot);
+          random_issued++;
+        end else begin
+          pick_valid <= 1'b0;
+        end
+      end
+
+      // Credits come back after a random delay, one per pipe a cycle
+      box_credit   <= 1'b0;
+      tri_credit   <= 1'b0;
+      xform_credit <= 1'b0;
+      for (int p = 0; p < Pipes; p++) begin
+        if (credit_hold == 0 && credit_due[p].size() > 0 && credit_due[p][0] <= cycle) begin
+          void'(credit_due[p].pop_front());
+          credits_used[p]--;
+          if (p == 0) box_credit <= 1'b1;
+          if (p == 1) tri_credit <= 1'b1;
+          if (p == 2) xform_credit <= 1'b1;
+        end
+      end
+      err_ready <= (err_ready_force >= 0) ? 1'(err_ready_force) : $urandom_range(
+          0, 99
+      ) < err_ready_pct;
+
+      // AR channel
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        burst_t burst;
+        logic [ADDR_W-1:0] offset;
+        offset = axi_req.ar.addr - WindowBase;
+        burst.id = int'(axi_req.ar.id);
+        burst.line = line_t'(offset >> 7);
+        burst.beat = 0;
+        burst.ready_time = cycle + $urandom_range(latency_min, latency_max);
+        burst.error = $urandom_range(0, 99) < error_pct;
+        burst.error_beat = error_beat_zero != 0 ? 0 : $urandom_range(0, BEATS_PER_LINE - 1);
+        burst.hold = hold_r != 0;
+        burst.hold_last = 1'b0;
+        if (int'(burst.line) == error_line) begin
+          burst.error = 1'b1;
+          burst.error_beat = 0;
+          error_line = -1;
+        end
+        ar_count++;
+        if (axi_req.ar.addr < WindowBase || offset[6:0] != '0 || int'(burst.line) >= MaxLines
+            || {1'b0, burst.line} >= window_lines)
+          fail($sformatf("AR address %h outside the window or misaligned", axi_req.ar.addr));
+        else begin
+          if (line_open[burst.line] != 0 || line_waiting[burst.line])
+            fail($sformatf("second read of line %0d while its miss register is live", burst.line));
+          line_open[burst.line]++;
+        end
+        if (axi_req.ar.len != 8'd3 || axi_req.ar.size != 3'd5 || axi_req.ar.burst != AXI_BURST_INCR
+            || axi_req.ar.cache != 4'b0011 || axi_req.ar.prot != 3'b000)
+          fail("AR attributes wrong");
+        if (burst.id >= Regs || id_open[burst.id])
+          fail($sformatf("AR ID %0d reused or out of range", burst.id));
+        else id_open[burst.id] = 1'b1;
+        bursts.push_back(burst);
+        if (debug) $display("%0d: AR id %0d line %0d", cycle, burst.id, burst.line);
+        reads_open++;
+        if (reads_open > reads_open_max) reads_open_max = reads_open;
+        if (reads_open > Regs) fail("more node reads outstanding than miss registers");
+      end
+      axi_rsp.ar_ready <= $urandom_range(0, 99) < ar_ready_pct;
+
+      // R channel: a random burst whose latency has passed sends its next beat
+      axi_rsp.r_valid  <= 1'b0;
+      if (axi_rsp.r_valid && !axi_req.r_ready) fail("R beat refused");
+      if ($urandom_range(0, 99) < beat_pct) begin
+        int ready[$];
+        ready.delete();
+        for (int i = 0; i < bursts.size(); i++) begin
+          if (bursts[i].ready_time <= cycle && !bursts[i].hold
+              && !(bursts[i].hold_last && bursts[i].beat == BEATS_PER_LINE - 1))
+            ready.push_back(i);
+        end
+        if (ready.size() > 0) begin
+          int pick_index;
+          burst_t burst;
+          logic bad;
+          beat_data_t data;
+          pick_index = ready[$urandom_range(0, ready.size()-1)];
+          burst = bursts[pick_index];
+          bad = burst.error && (burst.beat == burst.error_beat || $urandom_range(0, 3) == 0);
+          data = line_value(burst.line, epoch) [burst.beat*BEAT_BITS+:BEAT_BITS];
+          if (bad) data = ~data;
+          if (debug)
+            $display(
+                "%0d: R id %0d line %0d beat %0d bad %0d",
+                cycle,
+                burst.id,
+                burst.line,
+                burst.beat,
+                bad
+            );
+          axi_rsp.r_valid <= 1'b1;
+          axi_rsp.r.id <= 8'(burst.id);
+          axi_rsp.r.data <= data;
+          axi_rsp.r.resp <= bad ? 2'b10 : AXI_RESP_OKAY;
+          axi_rsp.r.last <= burst.beat == BEATS_PER_LINE - 1;
+          if (burst.beat == BEATS_PER_LINE - 1) begin
+            id_open[burst.id] = 1'b0;
+            line_open[burst.line]--;
+            reads_open--;
+            // The end is visible to the unit from the next cycle.
+            if (burst.error)
+              failed_reads.push_back('{line: burst.line, done_time: cycle, first_end: 0});
+            else line_waiting[burst.line] = 1'b1;
+            if (int'(burst.line) == watch_line) watch_done_time = cycle + 1;
+            bursts.delete(pick_index);
+          end else begin
+            bursts[pick_index].beat++;
+            bursts[pick_index].ready_time = cycle + $urandom_range(0, 2);
+          end
+        end
+      end
+    end
+  end
+
+  // RAY STORE STUB
+  // Data follows a read by one cycle and is garbage without one.
+
+  always @(posedge clk) begin
+    if (ray_rd_valid) ray_rd_data <= ray_value(ray_rd_slot, ray_rd_mode);
+    else
+      ray_rd_data <= pipe_ray_t'({
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom
+      });
+  end
+
+  // COVERAGE OF THE DIRECTED CASES
+
+  int cover_victim_hit;
+  int cover_install_line;
+  int cover_steal;
+  int cover_same_line;
+  int cover_append_forward;
+  int cover_inst_jump;
+  int cover_overflow;
+  int cover_overflow_release;
+  int cover_error_walk;
+  int cover_column_blocked;
+  int cover_error_same_line;
+  int cover_stalled_replay;
+  int overflow_max;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_fetch.install_valid && u_fetch.s1_fire && u_fetch.s1.line[$clog2(
+              CFG.cache_sets
+          )-1:0] == u_fetch.s2.line[$clog2(
+              CFG.cache_sets
+          )-1:0] && u_fetch.u_tags.raw_match[u_fetch.victim_way] &&
+              u_fetch.s1.line != u_fetch.s2.line)
+        cover_victim_hit++;
+      if (u_fetch.install_valid && u_fetch.s1_fire && u_fetch.s1.line == u_fetch.s2.line)
+        cover_install_line++;
+      if (u_fetch.deliver_take && u_fetch.deliver_urgent && u_fetch.s1_valid) cover_steal++;
+      if (u_fetch.deliver_take && u_fetch.same_line) cover_same_line++;
+      if (u_fetch.deliver_take && u_fetch.u_replay.append_here) cover_append_forward++;
+      if (u_fetch.start_take && u_fetch.start_inst && !$onehot(u_fetch.u_mshr.queued))
+        cover_inst_jump++;
+      if (u_fetch.u_replay.overflow_push) cover_overflow++;
+      if (u_fetch.overflow_take) cover_overflow_release++;
+      if (u_fetch.deliver_take && u_fetch.deliver_error && u_fetch.deliver_first)
+        cover_error_walk++;
+      if (u_fetch.fill_want != '0 && u_fetch.fill_issued != u_fetch.fill_want)
+        cover_column_blocked++;
+      if (u_fetch.s1_fire && u_fetch.s2_valid && u_fetch.s2_first && u_fetch.s2_error
+          && u_fetch.s1.line == u_fetch.s2.line)
+        cover_error_same_line++;
+      if (!u_fetch.advance && u_fetch.deliver_valid && u_fetch.deliver_first)
+        cover_stalled_replay++;
+      if (int'(u_fetch.u_replay.overflow_count) > overflow_max)
+        overflow_max = int'(u_fetch.u_replay.overflow_count);
+    end
+  end
+
+  // CHECKS OF RESET BEHAVIOUR
+
+  always @(posedge clk) begin
+    // The first edge applies the reset to flops that start at random values.
+    if (!rst_n && cycle > 0 && (pick_ready || box_valid || tri_valid || xform_valid || err_valid || node_ar_valid
+        || axi_req.ar_valid || axi_req.r_ready || axi_req.b_ready || node_ar_ready))
+      fail("valid or ready output high during reset");
+  end
+
+  // TEST SEQUENCES
+
+  task automatic set_defaults();
+    line_space       = 3 * CacheLines;
+    outside_pct      = 3;
+    pick_pct         = 70;
+    picks_total      = 20000;
+    ar_ready_pct     = 70;
+    latency_min      = 1;
+    latency_max      = 40;
+    error_pct        = 5;
+    error_beat_zero  = 0;
+    beat_pct         = 80;
+    credit_delay_max = 40;
+    err_ready_pct    = 70;
+    inst_pct         = 20;
+    hold_r           = 0;
+    invalidate_every = 0;
+    reset_at         = 0;
+    watch_line       = -1;
+    watch_limit      = 0;
+    error_line       = -1;
+    err_ready_force  = -1;
+    credit_hold      = 0;
+  endtask
+
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    reset_model();
+    picks_done = picks_issued;
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_idle(int limit);
+    int waited;
+    waited = 0;
+    while (picks_done != picks_issued || forced.size() > 0 || pick_valid || fetch_busy || outstanding) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf(
+             "no progress: %0d picks of %0d done, busy %0d, outstanding %0d",
+             picks_done,
+             picks_issued,
+             fetch_busy,
+             outstanding
+             ));
+        return;
+      end
+    end
+  endtask
+
+  task automatic do_invalidate();
+    @(posedge clk);
+    invalidate <= 1'b1;
+    @(posedge clk);
+    invalidate <= 1'b0;
+    epoch++;
+    picks_since_invalidate = 0;
+  endtask
+
+  task automatic release_held();
+    for (int i = 0; i < bursts.size(); i++) bursts[i].hold = 1'b0;
+  endtask
+
+  function automatic void force_pick(int line, fetch_kind_e kind);
+    fetch_req_t req;
+    req = '0;
+    req.mode = MODE_TLAS;
+    req.kind = kind;
+    req.line = line_t'(line);
+    req.tri_mask = 2'b11;
+    forced.push_back(req);
+  endfunction
+
+  // Lines [first, first + count) are read once, so later visits hit.
+  task automatic warm(int first, int count);
+    draining = 1'b1;
+    for (int l = first; l < first + count; l++) force_pick(l, FETCH_NODE);
+    wait_idle(DrainLimit);
+  endtask
+
+  task automatic run_random();
+    draining = 1'b0;
+    while (random_issued < picks_total) begin
+      @(posedge clk);
+      if (reset_at != 0 && cycle == reset_at) begin
+        apply_reset();
+        epoch++;
+      end
+      if (invalidate_every != 0 && picks_since_invalidate >= invalidate_every) begin
+        want_invalidate = 1'b1;
+        wait_idle(DrainLimit);
+        do_invalidate();
+        want_invalidate = 1'b0;
+      end
+    end
+    draining = 1'b1;
+    wait_idle(DrainLimit);
+  endtask
+
+  // A hit-only stream with one miss: the replay must steal a pick.
+  task automatic run_steal();
+    int hits;
+    hits = CacheLines / 2;
+    pick_pct = 100;
+    error_pct = 0;
+    outside_pct = 0;
+    credit_delay_max = 2;
+    err_ready_pct = 100;
+    latency_min = 20;
+    latency_max = 20;
+    warm(0, hits);
+    line_space  = hits;
+    picks_total = random_issued + 400;
+    watch_line  = CacheLines * 2 + 1;
+    watch_limit = 12;
+    fork
+      run_random();
+      begin
+        repeat (30) @(posedge clk);
+        force_pick(watch_line, FETCH_NODE);
+      end
+    join
+    if (watch_delivered == 0) fail("the single miss was never delivered");
+    if (cover_steal == 0) fail("no replay stole a pick");
+  endtask
+
+  // Many registers complete together: the one with an instance waiter walks first.
+  task automatic run_inst_jump();
+    int count;
+    count = (Regs < 12) ? Regs - 1 : 12;
+    window_lines = (LINE_W + 1)'(1024);
+    error_pct = 0;
+    outside_pct = 0;
+    err_ready_pct = 100;
+    hold_r = 1;
+    draining = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      // Two waiters on each line make every walk longer.
+      force_pick(100 + i, FETCH_TRI);
+      force_pick(100 + i, FETCH_NODE);
+    end
+    force_pick(300, FETCH_INST);
+    repeat (300) @(posedge clk);
+    if (bursts.size() != count + 1)
+      fail($sformatf("%0d reads held, expected %0d", bursts.size(), count + 1));
+    // Every burst but its last beat, then the last beats back to back with
+    // the instance record's a few cycles behind, so it meets a full queue.
+    beat_pct = 100;
+    for (int i = 0; i < bursts.size(); i++) begin
+      bursts[i].hold = 1'b0;
+      bursts[i].hold_last = 1'b1;
+    end
+    repeat (100) @(posedge clk);
+    for (int i = 0; i < bursts.size(); i++) begin
+      if (bursts[i].line != 300) bursts[i].hold_last = 1'b0;
+    end
+    repeat (count / 2 + 1) @(posedge clk);
+    watch_line  = 300;
+    watch_limit = 14;
+    for (int i = 0; i < bursts.size(); i++) bursts[i].hold_last = 1'b0;
+    hold_r = 0;
+    wait_idle(DrainLimit);
+    if (watch_delivered == 0) fail("instance record never delivered");
+    if (cover_inst_jump == 0) fail("instance register did not jump the replay queue");
+  endtask
+
+  // Cases found by the protocol models. Each runs over a range of offsets
+  // between the last beat of line L and a second lookup, so one of them
+  // meets the walk of L in the cycle the case needs.
+  task automatic wait_last_beat(int line);
+    watch_line = line;
+    watch_done_time = 0;
+    watch_delivered = 0;
+    watch_limit = 1000;
+    while (watch_done_time == 0) @(posedge clk);
+  endtask
+
+  task automatic fresh_cache();
+    draining = 1'b1;
+    wait_idle(DrainLimit);
+    do_invalidate();
+  endtask
+
+  task automatic run_meet(string name);
+    int sets;
+    sets = CFG.cache_sets;
+    error_pct = 0;
+    outside_pct = 0;
+    latency_min = 4;
+    latency_max = 4;
+    beat_pct = 100;
+    credit_delay_max = 2;
+    err_ready_pct = 100;
+    for (int offset = 0; offset < 12; offset++) begin
+      int line;
+      line = 1 + 2 * sets * (offset + 1);
+      fresh_cache();
+      case (name)
+        "error_same_line": begin
+          // A's read fails, B asks for the same line around its first delivery
+          error_line = line;
+          force_pick(line, FETCH_NODE);
+          wait_last_beat(line);
+          repeat (offset) @(posedge clk);
+          force_pick(line, FETCH_TRI);
+        end
+        "append_last": begin
+          // B joins the register of A's line around its single delivery
+          force_pick(line, FETCH_NODE);
+          wait_last_beat(line);
+          repeat (offset) @(posedge clk);
+          force_pick(line, FETCH_INST);
+        end
+        "install_line": begin
+          force_pick(line, FETCH_NODE);
+          force_pick(line, FETCH_TRI);
+          wait_last_beat(line);
+          repeat (offset) @(posedge clk);
+          force_pick(line, FETCH_NODE);
+        end
+        "victim_hit": begin
+          // Fill the set of the line, then look up each resident line while
+          // the new line is installed over one of them
+          for (int w = 1; w <= CFG.cache_ways; w++) force_pick(line + w * sets, FETCH_NODE);
+          wait_idle(DrainLimit);
+          force_pick(line, FETCH_NODE);
+          wait_last_beat(line);
+          repeat (offset / 4) @(posedge clk);
+          for (int w = 1; w <= CFG.cache_ways; w++) force_pick(line + w * sets, FETCH_TRI);
+        end
+        "stall_append": begin
+          // A misses, then a WINDOW end held at S3 stalls the pipe while A's
+          // beats return, so the first delivery meets the end of the stall
+          latency_min = 1;
+          latency_max = 1;
+          err_ready_force = 0;
+          force_pick(line, FETCH_NODE);
+          force_pick(int'(window_lines) + 1, FETCH_NODE);
+          force_pick(int'(window_lines) + 2, FETCH_TRI);
+          repeat (offset + 4) @(posedge clk);
+          err_ready_force = 1;
+        end
+        default: fail($sformatf("unknown case %s", name));
+      endcase
+      wait_idle(DrainLimit);
+      err_ready_force = -1;
+      if (watch_line >= 0 && watch_delivered == 0 && name != "error_same_line" && name != "stall_append")
+        fail($sformatf("%s: line %0d never delivered", name, line));
+    end
+    case (name)
+      "error_same_line":
+      if (cover_error_same_line == 0) fail("no lookup met the first delivery of a failed read");
+      "append_last": if (cover_append_forward == 0) fail("no append met the last delivery");
+      "install_line": if (cover_install_line == 0) fail("no lookup met the install of its line");
+      "victim_hit": if (cover_victim_hit == 0) fail("no lookup hit the way being replaced");
+      "stall_append": if (cover_stalled_replay == 0) fail("no first delivery waited on a stall");
+      default: ;
+    endcase
+  endtask
+
+  initial begin
+    int picks_arg;
+    set_defaults();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    debug = $test$plusargs("debug");
+    cycle = 0;
+    errors = 0;
+    epoch = 1;
+    picks_issued = 0;
+    random_issued = 0;
+    picks_done = 0;
+    picks_since_invalidate = 0;
+    draining = 1'b0;
+    want_invalidate = 1'b0;
+    window_lines = (LINE_W + 1)'(4 * CacheLines);
+    invalidate = 1'b0;
+    watch_done_time = 0;
+    watch_delivered = 0;
+    reads_open_max = 0;
+    ar_count = 0;
+    credit_limit[0] = CFG.box_fifo_depth;
+    credit_limit[1] = CFG.tri_fifo_depth;
+    credit_limit[2] = CFG.xform_fifo_depth;
+    reset_model();
+    if ($value$plusargs("picks=%d", picks_arg)) picks_total = picks_arg;
+
+    // Reset, then a transfer offered in the first cycle after it
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "random": begin
+        run_random();
+      end
+      "stress": begin
+        // Short latency, tight credits and a small line set collide on every set
+        line_space = CacheLines + CFG.cache_ways;
+        latency_max = 6;
+        credit_delay_max = 300;
+        err_ready_pct = 40;
+        pick_pct = 100;
+        run_random();
+      end
+      "errors": begin
+        // Errors on the first beat while every register is reused at once
+        error_pct = 50;
+        error_beat_zero = 1;
+        line_space = 4 * Regs;
+        latency_min = 20;
+        latency_max = 120;
+        pick_pct = 100;
+        run_random();
+        if (ended_axi == 0) fail("no ray ended with AXI_READ");
+      end
+      "overflow": begin
+        // More lines in flight than registers, long latency
+        line_space = 8 * Regs;
+        if (line_space > MaxLines) line_space = MaxLines;
+        window_lines = (LINE_W + 1)'(line_space);
+        latency_min = 200;
+        latency_max = 400;
+        error_pct = 2;
+        pick_pct = 100;
+        run_random();
+        if (cover_overflow == 0 || cover_overflow_release == 0) fail("overflow list never used");
+      end
+      "invalidate": begin
+        invalidate_every = 300;
+        line_space = CacheLines;
+        run_random();
+      end
+      "reset": begin
+        reset_at = 3000;
+        run_random();
+      end
+      "steal": run_steal();
+      "error_same_line", "append_last", "install_line", "victim_hit", "stall_append": begin
+        window_lines = (LINE_W + 1)'(MaxLines);
+        run_meet(test_name);
+      end
+      "inst_jump": run_inst_jump();
+      "install": begin
+        // Few sets and lines, so S1 meets the install on its own set and line
+        line_space = (CFG.cache_ways + 2) * CFG.cache_sets;
+        latency_min = 1;
+        latency_max = 3;
+        pick_pct = 100;
+        error_pct = 0;
+        outside_pct = 0;
+        credit_delay_max = 2;
+        err_ready_pct = 100;
+        run_random();
+        if (cover_victim_hit == 0) fail("no S1 hit on the victim way during an install");
+        if (cover_install_line == 0) fail("no S1 lookup of the line being installed");
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display(
+        "test %s: %0d picks, box %0d tri %0d xform %0d, WINDOW %0d AXI_READ %0d, hits %0d misses %0d",
+        test_name, picks_done, delivered_pipe[0], delivered_pipe[1], delivered_pipe[2],
+        ended_window, ended_axi, hit_count, miss_count);
+    $display("reads %0d, most outstanding %0d, overflow most %0d pushes %0d, steals %0d", ar_count,
+             reads_open_max, overflow_max, cover_overflow, cover_steal);
+    $display(
+        "covered: victim hit %0d, install line %0d, same line %0d, append forward %0d, inst jump %0d, error walks %0d, blocked columns %0d",
+        cover_victim_hit, cover_install_line, cover_same_line, cover_append_forward,
+        cover_inst_jump, cover_error_walk, cover_column_blocked);
+    $display("covered: failed read met by a lookup %0d, replay held by a stall %0d",
+             cover_error_same_line, cover_stalled_replay);
+    if (picks_done == 0) fail("no pick completed");
+    for (int s = 0; s < Slots; s++)
+    if (slot_busy[s]) fail($sformatf("slot %0d never completed", s));
+    if (errors != 0) $fatal(1, "test %s FAILED with %0d errors", test_name, errors);
+    $display("test %s PASSED", test_name);
+    $finish;
+  end
+
+endmodule
