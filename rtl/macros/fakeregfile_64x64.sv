@@ -1,0 +1,29 @@
+// Simulation model of the fakeregfile_64x64 register-file macro, one read and one write port.
+module fakeregfile_64x64 (
+    input  logic         rclk,
+    input  logic         ren_in,
+    input  logic [6-1:0] raddr_in,
+    output logic [ 63:0] rdata_out,
+    input  logic         wclk,
+    input  logic         wen_in,
+    input  logic [6-1:0] waddr_in,
+    input  logic [ 63:0] wdata_in,
+    input  logic [ 63:0] wmask_in
+);
+
+  logic [63:0] memory[64];
+
+  // A read and a write of one address on the same edge return the old word.
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      memory[waddr_in] <= (memory[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= memory[raddr_in];
+    end
+  end
+
+endmodule

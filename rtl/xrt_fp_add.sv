@@ -1,0 +1,165 @@
+// FP32 adder, round to nearest even with subnormals.
+module xrt_fp_add
+  import xrt_fp_pkg::*;
+(
+    input  logic  clk,
+    input  fp32_t a,
+    input  fp32_t b,
+    output fp32_t y
+);
+
+  localparam int GUARD_W = 3;  // guard, round and sticky
+  localparam int ALIGN_W = SIG_W + GUARD_W;
+  localparam int SUM_W = ALIGN_W + 1;
+  localparam int ALIGN_MAX = SIG_W + 2;  // the whole significand lands in sticky
+  localparam int ZEROS_W = 5;
+  localparam int PACK_W = 33;
+
+  // STAGE 1: ORDER AND ALIGN
+  logic a_nan;
+  logic b_nan;
+  logic a_inf;
+  logic b_inf;
+  logic swap;
+  fp32_t larger;
+  logic [30:0] smaller;  // magnitude only
+  logic [FP32_EXP_W-1:0] larger_exp;
+  logic [FP32_EXP_W-1:0] smaller_exp;
+  logic [FP32_EXP_W-1:0] distance;
+  logic [4:0] distance_clamped;
+  logic [SIG_W+ALIGN_MAX-1:0] smaller_wide;
+  logic [ALIGN_W-1:0] smaller_aligned;
+
+  logic s1_nan;
+  logic s1_inf;
+  logic s1_inf_sign;
+  logic s1_sign;
+  logic s1_subtract;
+  logic [FP32_EXP_W-1:0] s1_exp;
+  logic [SIG_W-1:0] s1_larger_sig;
+  logic [ALIGN_W-1:0] s1_smaller_sig;
+
+  always_comb begin
+    a_nan = fp_is_nan(a);
+    b_nan = fp_is_nan(b);
+    a_inf = fp_is_inf(a);
+    b_inf = fp_is_inf(b);
+    swap = b[30:0] > a[30:0];
+    larger = swap ? b : a;
+    smaller = swap ? a[30:0] : b[30:0];
+    larger_exp = (larger[30:23] == '0) ? 8'd1 : larger[30:23];
+    smaller_exp = (smaller[30:23] == '0) ? 8'd1 : smaller[30:23];
+    distance = larger_exp - smaller_exp;
+    distance_clamped = (distance > 8'(ALIGN_MAX)) ? 5'(ALIGN_MAX) : distance[4:0];
+    smaller_wide = {smaller[30:23] != '0, smaller[22:0], ALIGN_MAX'(0)} >> distance_clamped;
+    smaller_aligned = {
+      smaller_wide[SIG_W+ALIGN_MAX-1-:ALIGN_W-1], smaller_wide[ALIGN_MAX-GUARD_W:0] != '0
+    };
+  end
+
+  always_ff @(posedge clk) begin
+    s1_nan <= a_nan || b_nan || (a_inf && b_inf && (a[31] != b[31]));
+    s1_inf <= a_inf || b_inf;
+    s1_inf_sign <= a_inf ? a[31] : b[31];
+    s1_sign <= larger[31];
+    s1_subtract <= a[31] != b[31];
+    s1_exp <= larger_exp;
+    s1_larger_sig <= {larger[30:23] != '0, larger[22:0]};
+    s1_smaller_sig <= smaller_aligned;
+  end
+
+  // STAGE 2: ADD AND COUNT LEADING ZEROS
+  logic [SUM_W-1:0] sum;
+  logic [ZEROS_W-1:0] zeros;
+  logic [FP32_EXP_W-1:0] left_limit;
+
+  logic s2_nan;
+  logic s2_inf;
+  logic s2_inf_sign;
+  logic s2_sign;
+  logic s2_subtract;
+  logic [FP32_EXP_W-1:0] s2_exp;
+  logic [SUM_W-1:0] s2_sum;
+  logic [ZEROS_W-1:0] s2_left_shift;
+
+  always_comb begin
+    if (s1_subtract) begin
+      sum = {1'b0, s1_larger_sig, GUARD_W'(0)} - {1'b0, s1_smaller_sig};
+    end else begin
+      sum = {1'b0, s1_larger_sig, GUARD_W'(0)} + {1'b0, s1_smaller_sig};
+    end
+    zeros = ZEROS_W'(ALIGN_W);
+    for (int i = 0; i < ALIGN_W; i++) begin
+      if (sum[i]) begin
+        zeros = ZEROS_W'(ALIGN_W - 1 - i);
+      end
+    end
+
+    // stop at the smallest exponent, the result is then subnormal
+    left_limit = s1_exp - 8'd1;
+    if (8'(zeros) > left_limit) begin
+      zeros = left_limit[ZEROS_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_nan <= s1_nan;
+    s2_inf <= s1_inf;
+    s2_inf_sign <= s1_inf_sign;
+    s2_sign <= s1_sign;
+    s2_subtract <= s1_subtract;
+    s2_exp <= s1_exp;
+    s2_sum <= sum;
+    s2_left_shift <= zeros;
+  end
+
+  // STAGE 3: NORMALIZE, ROUND, PACK
+  logic carry;
+  logic [ALIGN_W-1:0] normalized;
+  logic [FP32_EXP_W:0] exp_field;
+  logic [SIG_W-1:0] kept;
+  logic round_bit;
+  logic sticky;
+  logic [PACK_W-1:0] packed_value;
+  fp32_t result;
+
+  always_comb begin
+    carry = s2_sum[SUM_W-1];
+    if (carry) begin
+      normalized = {s2_sum[SUM_W-1:2], s2_sum[1] || s2_sum[0]};
+      exp_field  = {1'b0, s2_exp} + 9'd1;
+    end else begin
+      normalized = s2_sum[ALIGN_W-1:0] << s2_left_shift;
+      exp_field  = {1'b0, s2_exp} - 9'(s2_left_shift);
+    end
+    kept = normalized[ALIGN_W-1:GUARD_W];
+    round_bit = normalized[GUARD_W-1];
+    sticky = normalized[GUARD_W-2:0] != '0;
+
+    // the hidden bit of kept adds the missing one to the exponent field
+    packed_value = {exp_field - 9'd1, 23'd0} + PACK_W'(kept) +
+        PACK_W'(round_bit && (sticky || kept[0]));
+
+    if (s2_nan) begin
+      result = FP32_QNAN;
+    end else if (s2_inf) begin
+      result = {s2_inf_sign, 8'hFF, 23'd0};
+    end else if (s2_sum == '0) begin
+      result = {s2_sign && !s2_subtract, 31'd0};
+    end else if (packed_value[PACK_W-1:23] >= 10'd255) begin
+      result = {s2_sign, 8'hFF, 23'd0};
+    end else begin
+      result = {s2_sign, packed_value[30:0]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    y <= result;
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  assert property (@(posedge clk) fp_is_nan(result) |-> result == FP32_QNAN);
+`endif
+
+endmodule

@@ -1,0 +1,278 @@
+// Difference of two exact products, rounded to binary64 and then to FP32.
+module xrt_fp_wsub
+  import xrt_fp_pkg::*;
+(
+    input  logic      clk,
+    input  fp_exact_t p,
+    input  fp_exact_t q,
+    output fp32_t     y
+);
+
+  localparam int EXP_W = 12;
+  localparam int WINDOW_W = 57;  // carry, 48 product bits, 8 bits below
+  localparam int WINDOW_LOW = 8;
+  localparam int ALIGN_MAX = 64;  // past this the smaller product is only sticky
+  localparam int ALIGN_W = 7;
+  localparam int NEAR_W = EXACT_SIG_W + 1;
+  localparam int NEAR_ZEROS_W = 6;
+  localparam int DOUBLE_W = 53;
+  localparam int ROUND_SHIFT_W = 6;
+  localparam int SUBNORMAL_MAX = 26;  // every bit of the double below the round bit
+  localparam int PACK_W = 33;
+
+  typedef logic signed [EXP_W-1:0] exp_t;
+  typedef logic [EXACT_SIG_W-1:0] sig_t;
+
+  // Exponent of the double's leading bit to the FP32 base field, the
+  // subnormal shift and the overflow flag used by the last stage.
+  typedef struct packed {
+    logic overflow;
+    logic [7:0] base;
+    logic [4:0] subnormal_shift;
+  } round_t;
+
+  function automatic round_t round_info(exp_t lead_exp);
+    round_t info;
+    exp_t   biased;
+    exp_t   shift;
+    biased = lead_exp + exp_t'(FP32_BIAS);
+    shift = exp_t'(1) - biased;
+    info.overflow = biased >= exp_t'(255);
+    info.base = (biased >= exp_t'(1)) ? 8'(biased - exp_t'(1)) : 8'd0;
+    if (biased >= exp_t'(1)) begin
+      info.subnormal_shift = '0;
+    end else if (shift > exp_t'(SUBNORMAL_MAX)) begin
+      info.subnormal_shift = 5'(SUBNORMAL_MAX);
+    end else begin
+      info.subnormal_shift = 5'(shift);
+    end
+    return info;
+  endfunction
+
+  // STAGE 1: ORDER, ALIGN, NEAR DIFFERENCES
+  exp_t p_exp;
+  exp_t q_exp;
+  exp_t p_minus_q;
+  exp_t q_minus_p;
+  logic p_first;  // p has the larger exponent or q is zero
+  logic subtract;
+  sig_t larger_sig;
+  sig_t smaller_sig;
+  exp_t larger_exp;
+  exp_t distance;
+  logic [ALIGN_W-1:0] distance_clamped;
+  logic [EXACT_SIG_W+WINDOW_LOW+ALIGN_MAX-1:0] smaller_wide;
+  logic [WINDOW_W-2:0] smaller_window;
+  logic [NEAR_W:0] near_pq_same;  // the top bit is the sign
+  logic [NEAR_W-1:0] near_qp_same;
+  logic [NEAR_W-1:0] near_pq_above;
+  logic [NEAR_W-1:0] near_qp_above;
+  logic near;
+  logic [NEAR_W-1:0] near_difference;
+  logic near_sign;
+
+  logic s1_special;
+  logic s1_both_zero;
+  logic s1_zero_sign;
+  logic s1_near;
+  logic s1_subtract;
+  logic s1_far_sign;
+  logic s1_near_sign;
+  exp_t s1_exp;
+  sig_t s1_larger_sig;
+  logic [WINDOW_W-2:0] s1_smaller_window;
+  logic [NEAR_W-1:0] s1_near_difference;
+
+  always_comb begin
+    p_exp = exp_t'(p.exp);
+    q_exp = exp_t'(q.exp);
+    p_minus_q = p_exp - q_exp;
+    q_minus_p = q_exp - p_exp;
+    p_first = q.zero || (!p.zero && !p_minus_q[EXP_W-1]);
+    subtract = p.sign == q.sign;
+
+    // far path: the smaller exponent shifts right, lost bits become sticky
+    larger_sig = p_first ? p.sig : q.sig;
+    smaller_sig = p_first ? (q.zero ? '0 : q.sig) : (p.zero ? '0 : p.sig);
+    larger_exp = p_first ? p_exp : q_exp;
+    distance = p_first ? p_minus_q : q_minus_p;
+    distance_clamped = (distance > exp_t'(ALIGN_MAX)) ? ALIGN_W'(ALIGN_MAX) : ALIGN_W'(distance);
+    smaller_wide = {smaller_sig, (WINDOW_LOW + ALIGN_MAX)'(0)} >> distance_clamped;
+    smaller_window = {
+      smaller_wide[EXACT_SIG_W+WINDOW_LOW+ALIGN_MAX-1-:WINDOW_W-2], smaller_wide[ALIGN_MAX:0] != '0
+    };
+
+    // near path: exponents within one, exact difference, no rounding needed
+    near_pq_same = {1'b0, p.sig, 1'b0} - {1'b0, q.sig, 1'b0};
+    near_qp_same = {q.sig, 1'b0} - {p.sig, 1'b0};
+    near_pq_above = {p.sig, 1'b0} - {1'b0, q.sig};
+    near_qp_above = {q.sig, 1'b0} - {1'b0, p.sig};
+    near = subtract && !p.zero && !q.zero &&
+        (p_minus_q == exp_t'(0) || p_minus_q == exp_t'(1) || q_minus_p == exp_t'(1));
+    if (p_minus_q == exp_t'(1)) begin
+      near_difference = near_pq_above;
+      near_sign = p.sign;
+    end else if (q_minus_p == exp_t'(1)) begin
+      near_difference = near_qp_above;
+      near_sign = !q.sign;
+    end else if (!near_pq_same[NEAR_W]) begin
+      near_difference = NEAR_W'(near_pq_same);
+      near_sign = p.sign;
+    end else begin
+      near_difference = near_qp_same;
+      near_sign = !q.sign;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_special <= p.special || q.special;
+    s1_both_zero <= p.zero && q.zero;
+    s1_zero_sign <= p.sign && !q.sign;
+    s1_near <= near;
+    s1_subtract <= subtract;
+    s1_far_sign <= p_first ? p.sign : !q.sign;
+    s1_near_sign <= near_sign;
+    s1_exp <= larger_exp;
+    s1_larger_sig <= larger_sig;
+    s1_smaller_window <= smaller_window;
+    s1_near_difference <= near_difference;
+  end
+
+  // STAGE 2: FAR SUM WITH BINARY64 ROUNDING, NEAR NORMALIZATION
+  // The sum and its three rounded versions are formed side by side, one per
+  // possible leading bit, so the binary64 increment needs no second adder.
+  localparam logic [WINDOW_W-1:0] ULP_LOW = WINDOW_W'(1) << 2;  // leading bit 54
+  localparam logic [WINDOW_W-1:0] ULP_MID = WINDOW_W'(1) << 3;  // leading bit 55
+  localparam logic [WINDOW_W-1:0] ULP_HIGH = WINDOW_W'(1) << 4;  // leading bit 56
+
+  logic [WINDOW_W-1:0] far_larger;
+  logic [WINDOW_W-1:0] far_smaller;
+  logic [WINDOW_W-1:0] far_sum;
+  logic [WINDOW_W-4:0] far_up_low;  // rounded sums from the binary64 lsb up
+  logic [WINDOW_W-4:0] far_up_mid;
+  logic [WINDOW_W-5:0] far_up_high;
+  logic up_low;
+  logic up_mid;
+  logic up_high;
+  logic [DOUBLE_W:0] far_double;  // one extra bit for a carry out of the rounding
+  exp_t far_exp;
+  logic [DOUBLE_W-1:0] far_normal;
+  exp_t far_lead_exp;
+  logic [NEAR_ZEROS_W-1:0] near_zeros;
+  logic [NEAR_W-1:0] near_normal;
+  exp_t near_lead_exp;
+
+  logic s2_special;
+  logic s2_zero;
+  logic s2_zero_sign;
+  logic s2_sign;
+  logic [DOUBLE_W-1:0] s2_double;
+  round_t s2_round;
+
+  always_comb begin
+    far_larger  = {1'b0, s1_larger_sig, WINDOW_LOW'(0)};
+    far_smaller = {1'b0, s1_smaller_window};
+    if (s1_subtract) begin
+      far_sum = far_larger - far_smaller;
+      far_up_low = (WINDOW_W - 3)'((far_larger - far_smaller + ULP_LOW) >> 2);
+      far_up_mid = (WINDOW_W - 3)'((far_larger - far_smaller + ULP_MID) >> 3);
+      far_up_high = (WINDOW_W - 4)'((far_larger - far_smaller + ULP_HIGH) >> 4);
+    end else begin
+      far_sum = far_larger + far_smaller;
+      far_up_low = (WINDOW_W - 3)'((far_larger + far_smaller + ULP_LOW) >> 2);
+      far_up_mid = (WINDOW_W - 3)'((far_larger + far_smaller + ULP_MID) >> 3);
+      far_up_high = (WINDOW_W - 4)'((far_larger + far_smaller + ULP_HIGH) >> 4);
+    end
+
+    // round to nearest even at the binary64 lsb of each leading position
+    up_high = far_sum[3] && (far_sum[2:0] != '0 || far_sum[4]);
+    up_mid  = far_sum[2] && (far_sum[1:0] != '0 || far_sum[3]);
+    up_low  = far_sum[1] && (far_sum[0] || far_sum[2]);
+    if (far_sum[WINDOW_W-1]) begin
+      far_double = {1'b0, up_high ? far_up_high : far_sum[WINDOW_W-1:4]};
+      far_exp = s1_exp + exp_t'(2);
+    end else if (far_sum[WINDOW_W-2]) begin
+      far_double = up_mid ? far_up_mid : {1'b0, far_sum[WINDOW_W-2:3]};
+      far_exp = s1_exp + exp_t'(1);
+    end else begin
+      far_double = up_low ? far_up_low : {1'b0, far_sum[WINDOW_W-3:2]};
+      far_exp = s1_exp;
+    end
+
+    // a carry out of the rounding leaves exactly a power of two
+    if (far_double[DOUBLE_W]) begin
+      far_normal   = {1'b1, (DOUBLE_W - 1)'(0)};
+      far_lead_exp = far_exp + exp_t'(1);
+    end else begin
+      far_normal   = far_double[DOUBLE_W-1:0];
+      far_lead_exp = far_exp;
+    end
+
+    near_zeros = NEAR_ZEROS_W'(NEAR_W);
+    for (int i = 0; i < NEAR_W; i++) begin
+      if (s1_near_difference[i]) begin
+        near_zeros = NEAR_ZEROS_W'(NEAR_W - 1 - i);
+      end
+    end
+    near_normal   = s1_near_difference << near_zeros;
+    near_lead_exp = s1_exp + exp_t'(1) - exp_t'(near_zeros);
+  end
+
+  always_ff @(posedge clk) begin
+    s2_special <= s1_special;
+    s2_zero <= s1_both_zero || (s1_near && s1_near_difference == '0);
+    s2_zero_sign <= s1_both_zero && s1_zero_sign;
+    if (s1_near) begin
+      s2_sign   <= s1_near_sign;
+      s2_double <= {near_normal, (DOUBLE_W - NEAR_W)'(0)};
+      s2_round  <= round_info(near_lead_exp);
+    end else begin
+      s2_sign   <= s1_far_sign;
+      s2_double <= far_normal;
+      s2_round  <= round_info(far_lead_exp);
+    end
+  end
+
+  // STAGE 3: ROUND THE DOUBLE TO FP32
+  logic [ROUND_SHIFT_W-1:0] shift;
+  logic [DOUBLE_W:0] extended;
+  logic [SIG_W:0] window;
+  logic [DOUBLE_W:0] sticky_mask;
+  logic [SIG_W-1:0] kept;
+  logic round_bit;
+  logic sticky;
+  logic [PACK_W-1:0] packed_value;
+  fp32_t result;
+
+  always_comb begin
+    shift = ROUND_SHIFT_W'(DOUBLE_W - SIG_W) + ROUND_SHIFT_W'(s2_round.subnormal_shift);
+    extended = {s2_double, 1'b0};
+    window = (SIG_W + 1)'(extended >> shift);
+    sticky_mask = ~({(DOUBLE_W + 1) {1'b1}} << shift);
+    kept = window[SIG_W:1];
+    round_bit = window[0];
+    sticky = (extended & sticky_mask) != '0;
+    packed_value = {1'b0, s2_round.base, 23'd0} + PACK_W'(kept) +
+        PACK_W'(round_bit && (sticky || kept[0]));
+
+    if (s2_special) begin
+      result = FP32_QNAN;
+    end else if (s2_zero) begin
+      result = {s2_zero_sign, 31'd0};
+    end else if (s2_round.overflow || packed_value[PACK_W-1:23] >= 10'd255) begin
+      result = {s2_sign, 8'hFF, 23'd0};
+    end else begin
+      result = {s2_sign, packed_value[30:0]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    y <= result;
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  assert property (@(posedge clk) fp_is_nan(result) |-> result == FP32_QNAN);
+`endif
+
+endmodule

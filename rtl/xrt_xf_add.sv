@@ -1,0 +1,166 @@
+// Adder in the extended slab format, round to nearest even with flush to zero.
+module xrt_xf_add
+  import xrt_fp_pkg::*;
+(
+    input  logic clk,
+    input  xf_t  a,
+    input  xf_t  b,
+    output xf_t  y
+);
+
+  localparam int GUARD_W = 3;  // guard, round and sticky
+  localparam int ALIGN_W = SIG_W + GUARD_W;
+  localparam int SUM_W = ALIGN_W + 1;
+  localparam int ALIGN_MAX = SIG_W + 2;  // the whole significand lands in sticky
+  localparam int ZEROS_W = 5;
+  localparam int RESULT_EXP_W = XF_EXP_W + 2;
+  localparam int PACK_W = RESULT_EXP_W + FRAC_W;
+  localparam int XF_EXP_MAX = 1023;
+
+  typedef logic signed [RESULT_EXP_W-1:0] result_exp_t;
+
+  // STAGE 1: ORDER AND ALIGN
+  logic a_nan;
+  logic b_nan;
+  logic a_inf;
+  logic b_inf;
+  logic swap;
+  xf_t larger;
+  logic [XF_W-2:0] smaller;  // magnitude only
+  logic [XF_EXP_W-1:0] distance;
+  logic [4:0] distance_clamped;
+  logic [SIG_W+ALIGN_MAX-1:0] smaller_wide;
+  logic [ALIGN_W-1:0] smaller_aligned;
+
+  logic s1_nan;
+  logic s1_inf;
+  logic s1_inf_sign;
+  logic s1_sign;
+  logic s1_subtract;
+  logic [XF_EXP_W-1:0] s1_exp;
+  logic [SIG_W-1:0] s1_larger_sig;
+  logic [ALIGN_W-1:0] s1_smaller_sig;
+
+  always_comb begin
+    a_nan = xf_is_nan(a);
+    b_nan = xf_is_nan(b);
+    a_inf = xf_is_inf(a);
+    b_inf = xf_is_inf(b);
+    swap = b[32:0] > a[32:0];
+    larger = swap ? b : a;
+    smaller = swap ? a[32:0] : b[32:0];
+    distance = larger[32:23] - smaller[32:23];
+    distance_clamped = (distance > 10'(ALIGN_MAX)) ? 5'(ALIGN_MAX) : distance[4:0];
+    smaller_wide = {smaller[32:23] != '0, smaller[22:0], ALIGN_MAX'(0)} >> distance_clamped;
+    smaller_aligned = {
+      smaller_wide[SIG_W+ALIGN_MAX-1-:ALIGN_W-1], smaller_wide[ALIGN_MAX-GUARD_W:0] != '0
+    };
+    if (smaller[32:23] == '0) begin
+      smaller_aligned = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_nan <= a_nan || b_nan || (a_inf && b_inf && (a[33] != b[33]));
+    s1_inf <= a_inf || b_inf;
+    s1_inf_sign <= a_inf ? a[33] : b[33];
+    s1_sign <= larger[33];
+    s1_subtract <= a[33] != b[33];
+    s1_exp <= larger[32:23];
+    s1_larger_sig <= (larger[32:23] == '0) ? '0 : {1'b1, larger[22:0]};
+    s1_smaller_sig <= smaller_aligned;
+  end
+
+  // STAGE 2: ADD AND COUNT LEADING ZEROS
+  logic [SUM_W-1:0] sum;
+  logic [ZEROS_W-1:0] zeros;
+
+  logic s2_nan;
+  logic s2_inf;
+  logic s2_inf_sign;
+  logic s2_sign;
+  logic s2_subtract;
+  logic [XF_EXP_W-1:0] s2_exp;
+  logic [SUM_W-1:0] s2_sum;
+  logic [ZEROS_W-1:0] s2_zeros;
+
+  always_comb begin
+    if (s1_subtract) begin
+      sum = {1'b0, s1_larger_sig, GUARD_W'(0)} - {1'b0, s1_smaller_sig};
+    end else begin
+      sum = {1'b0, s1_larger_sig, GUARD_W'(0)} + {1'b0, s1_smaller_sig};
+    end
+    zeros = ZEROS_W'(ALIGN_W);
+    for (int i = 0; i < ALIGN_W; i++) begin
+      if (sum[i]) begin
+        zeros = ZEROS_W'(ALIGN_W - 1 - i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_nan <= s1_nan;
+    s2_inf <= s1_inf;
+    s2_inf_sign <= s1_inf_sign;
+    s2_sign <= s1_sign;
+    s2_subtract <= s1_subtract;
+    s2_exp <= s1_exp;
+    s2_sum <= sum;
+    s2_zeros <= zeros;
+  end
+
+  // STAGE 3: NORMALIZE, ROUND, PACK
+  logic carry;
+  logic [ALIGN_W-1:0] normalized;
+  result_exp_t exp_field;
+  logic [SIG_W-1:0] kept;
+  logic round_bit;
+  logic sticky;
+  logic signed [PACK_W-1:0] packed_value;
+  result_exp_t packed_exp;
+  xf_t result;
+
+  always_comb begin
+    carry = s2_sum[SUM_W-1];
+    if (carry) begin
+      normalized = {s2_sum[SUM_W-1:2], s2_sum[1] || s2_sum[0]};
+      exp_field  = result_exp_t'(s2_exp) + result_exp_t'(1);
+    end else begin
+      normalized = s2_sum[ALIGN_W-1:0] << s2_zeros;
+      exp_field  = result_exp_t'(s2_exp) - result_exp_t'(s2_zeros);
+    end
+    kept = normalized[ALIGN_W-1:GUARD_W];
+    round_bit = normalized[GUARD_W-1];
+    sticky = normalized[GUARD_W-2:0] != '0;
+
+    // the hidden bit of kept adds the missing one to the exponent field
+    packed_value = {exp_field - result_exp_t'(1), 23'd0} + PACK_W'(kept) +
+        PACK_W'(round_bit && (sticky || kept[0]));
+    packed_exp = packed_value[PACK_W-1:FRAC_W];
+
+    if (s2_nan) begin
+      result = XF_QNAN;
+    end else if (s2_inf) begin
+      result = {s2_inf_sign, 10'h3FF, 23'd0};
+    end else if (s2_sum == '0) begin
+      result = {s2_sign && !s2_subtract, 33'd0};
+    end else if (packed_exp >= result_exp_t'(XF_EXP_MAX)) begin
+      result = {s2_sign, 10'h3FF, 23'd0};
+    end else if (packed_exp < result_exp_t'(1)) begin
+      result = {s2_sign, 33'd0};
+    end else begin
+      result = {s2_sign, packed_exp[XF_EXP_W-1:0], packed_value[FRAC_W-1:0]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    y <= result;
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  assert property (@(posedge clk) xf_is_nan(result) |-> result == XF_QNAN);
+  assert property (@(posedge clk) xf_is_zero(result) |-> result[FRAC_W-1:0] == '0);
+`endif
+
+endmodule
