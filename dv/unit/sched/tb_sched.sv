@@ -1,0 +1,553 @@
+// Checks xrt_sched for pick order, express lane, starvation bound and age epochs.
+module tb_sched;
+  import xrt_pkg::*;
+
+`ifdef SCHED_TB_DEFAULT
+  localparam xrt_cfg_t CFG = XRT_CFG_DEFAULT;
+`else
+  localparam xrt_cfg_t CFG = XRT_CFG_SMALL;
+`endif
+  localparam int SLOTS = CFG.num_slots;
+  localparam int PERIOD = CFG.starve_period;
+  localparam int EPOCH_RAYS = CFG.epoch_rays;
+  localparam int EXPRESS_DEPTH = CFG.express_depth;
+  localparam int CLASSES = 8;
+  // Picks between a push and its pick: the starvation bound, one period
+  // before the first turn and the pipeline.
+  localparam longint BOUND = PERIOD * SLOTS + PERIOD + 4;
+  localparam int RANDOM_CYCLES = SLOTS > 64 ? 8000 : 20000;
+
+  // DUT
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic push_valid;
+  sched_push_t push;
+  logic free_valid;
+  slot_t free_slot;
+  logic pick_valid;
+  logic pick_ready;
+  fetch_req_t pick;
+
+  always #5 clk = !clk;
+
+  xrt_sched #(
+      .CFG(CFG)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push      (push),
+      .free_valid(free_valid),
+      .free_slot (free_slot),
+      .pick_valid(pick_valid),
+      .pick_ready(pick_ready),
+      .pick      (pick)
+  );
+
+  // CHECK BOOKKEEPING
+
+  int errors = 0;
+  longint total_picks = 0;
+  longint age_checked = 0;
+  longint turn_picks = 0;
+  longint bypass_seen = 0;
+  longint max_wait = 0;
+
+  function automatic void check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $display("%0t ERROR %s", $time, what);
+      if (errors > 20) $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // SLOT MODEL
+
+  typedef enum {
+    IDLE,
+    QUEUED,
+    FLIGHT
+  } state_e;
+
+  state_e state[SLOTS];
+  fetch_req_t request[SLOTS];
+  longint push_cycle[SLOTS];
+  longint push_pick_count[SLOTS];
+  bit express_path[SLOTS];  // went to the express FIFO or its bypass
+  bit express_found_empty[SLOTS];
+  longint epoch_of[SLOTS];
+  bit frozen[SLOTS];  // left alone by the random driver
+
+  // Age epochs, numbered without wrapping
+  int live[longint];
+  longint current_epoch;
+  int epoch_rays;
+  longint held_epoch_pushes;
+
+  int express_queue[$];
+  longint cycle;
+  longint picks;
+
+  // Issue times are known only while pick_ready has been high since reset.
+  bit strict;
+  bit issued_at[longint];
+  bit express_seen[longint];
+  bit turn_read_at[longint];
+  longint express_issue[int];  // slot to issue time, for the FIFO priority check
+  longint delayed_express[$];
+
+  function automatic void model_reset();
+    foreach (state[s]) begin
+      state[s] = IDLE;
+      express_path[s] = 1'b0;
+    end
+    live.delete();
+    current_epoch = 0;
+    epoch_rays = 0;
+    express_queue.delete();
+    cycle = 0;
+    picks = 0;
+    issued_at.delete();
+    issue_total = 0;
+    express_seen.delete();
+    turn_read_at.delete();
+    express_issue.delete();
+    delayed_express.delete();
+  endfunction
+
+  longint issue_total;
+
+  // Issues land almost in time order, so count back from the newest.
+  function automatic longint issues_before(longint time_limit);
+    longint count = issue_total;
+    longint t;
+    if (issued_at.last(t)) begin
+      do begin
+        if (t < time_limit) break;
+        count--;
+      end while (issued_at.prev(
+          t
+      ));
+    end
+    return count;
+  endfunction
+
+  // Epoch rule: a new ray opens the next epoch once the current one holds
+  // EPOCH_RAYS rays, unless a live ray still holds the class it would reuse.
+  function automatic void assign_epoch(int slot);
+    if (epoch_rays == EPOCH_RAYS) begin
+      if (live.exists(current_epoch - CLASSES + 1) && live[current_epoch-CLASSES+1] != 0) begin
+        held_epoch_pushes++;
+      end else begin
+        current_epoch++;
+        epoch_rays = 0;
+      end
+    end
+    if (epoch_rays < EPOCH_RAYS) epoch_rays++;
+    epoch_of[slot] = current_epoch;
+    if (!live.exists(current_epoch)) live[current_epoch] = 0;
+    live[current_epoch]++;
+  endfunction
+
+  function automatic void check_age(int slot, longint issue);
+    age_checked++;
+    foreach (state[x]) begin
+      if (x != slot && state[x] == QUEUED && !express_path[x] && push_cycle[x] <= issue - 2) begin
+        check(!(epoch_of[x] < epoch_of[slot] || (epoch_of[x] == epoch_of[slot] && x < slot)),
+              $sformatf(
+              "slot %0d (epoch %0d) issued at %0d before slot %0d (epoch %0d)",
+              slot,
+              epoch_of[slot],
+              issue,
+              x,
+              epoch_of[x]
+              ));
+      end
+    end
+    foreach (state[x]) begin
+      if (express_path[x] && state[x] == QUEUED && push_cycle[x] < issue) begin
+        check(0, $sformatf("age pick at %0d while express slot %0d waits", issue, x));
+      end
+    end
+    foreach (express_issue[x]) begin
+      if (express_issue[x] < issue - 1000) express_issue.delete(x);
+      else if (express_issue[x] >= issue && push_cycle[x] < issue && express_path[x]) begin
+        check(0, $sformatf("age pick at %0d ahead of express slot %0d", issue, x));
+      end
+    end
+  endfunction
+
+  // MONITOR
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // picks first, so a push sees the FIFO as the DUT does
+      if (pick_valid && pick_ready) begin
+        automatic int s = int'(pick.slot);
+        longint issue;
+        longint wait_picks;
+        picks++;
+        total_picks++;
+        check(s < SLOTS && state[s] == QUEUED, $sformatf("pick of slot %0d, not queued", s));
+        check(pick == request[s], $sformatf("pick payload of slot %0d", s));
+        wait_picks = picks - push_pick_count[s];
+        if (wait_picks > max_wait) max_wait = wait_picks;
+        check(wait_picks <= BOUND, $sformatf("slot %0d waited %0d picks", s, wait_picks));
+
+        if (express_path[s]) begin
+          check(express_queue.size() != 0 && express_queue[0] == s, $sformatf(
+                "express slot %0d out of order", s));
+          if (express_queue.size() != 0) void'(express_queue.pop_front());
+          if (strict) begin
+            issue = cycle - 1;
+            check(!issued_at.exists(issue), "two issues in one cycle");
+            issued_at[issue] = 1'b1;
+            issue_total++;
+            express_seen[cycle] = 1'b1;
+            express_issue[s] = issue;
+            if (express_found_empty[s]) begin
+              if (cycle - push_cycle[s] == 1) bypass_seen++;
+              else delayed_express.push_back(push_cycle[s]);
+              check(cycle - push_cycle[s] <= 2, $sformatf(
+                    "express slot %0d took %0d cycles from an empty FIFO", s, cycle - push_cycle[s]
+                    ));
+            end
+          end
+        end else if (strict) begin
+          automatic int held = 0;
+          longint number;
+          while (express_seen.exists(cycle - 1 - held)) held++;
+          issue = cycle - 2 - held;
+          check(!issued_at.exists(issue), "two issues in one cycle");
+          check(push_cycle[s] <= issue - 2, $sformatf("slot %0d issued too early", s));
+          number = issues_before(issue) + 1;
+          issued_at[issue] = 1'b1;
+          issue_total++;
+          if (number % PERIOD == 0) begin
+            turn_read_at[issue] = 1'b1;
+            turn_picks++;
+          end else begin
+            check_age(s, issue);
+          end
+        end
+        state[s] = FLIGHT;
+      end
+
+      if (push_valid) begin
+        automatic int s = int'(push.req.slot);
+        check(s < SLOTS && state[s] != QUEUED, "push of a queued slot");
+        if (push.first) begin
+          check(state[s] == IDLE, "first push of a live slot");
+          assign_epoch(s);
+        end else begin
+          check(state[s] == FLIGHT, "push of a slot that is not in flight");
+        end
+        state[s] = QUEUED;
+        request[s] = push.req;
+        push_cycle[s] = cycle;
+        push_pick_count[s] = picks;
+        express_path[s] = push.express && express_queue.size() < EXPRESS_DEPTH;
+        express_found_empty[s] = push.express && express_queue.size() == 0;
+        if (express_path[s]) express_queue.push_back(s);
+      end
+
+      if (free_valid) begin
+        automatic int s = int'(free_slot);
+        check(state[s] == FLIGHT, "free of a slot that is not in flight");
+        live[epoch_of[s]]--;
+        state[s] = IDLE;
+      end
+    end
+  end
+
+  // DRIVER
+
+  int push_percent = 0;
+  int express_percent = 0;
+  int first_percent = 50;
+  int free_percent = 0;
+  int ready_percent = 100;
+
+  function automatic int random_slot(state_e wanted, int avoid);
+    int choices[$];
+    foreach (state[s]) if (state[s] == wanted && !frozen[s] && s != avoid) choices.push_back(s);
+    if (choices.size() == 0) return -1;
+    return choices[$urandom%choices.size()];
+  endfunction
+
+  task automatic drive_push(int slot, bit first, bit express);
+    push_valid = 1'b1;
+    push.req.slot = slot_t'(slot);
+    push.req.mode = mode_e'($urandom % 2);
+    push.req.kind = fetch_kind_e'($urandom % 3);
+    push.req.line = line_t'($urandom);
+    push.req.half = 1'($urandom);
+    push.req.tri_mask = 2'($urandom);
+    push.express = express;
+    push.first = first;
+  endtask
+
+  bit random_traffic = 1'b0;
+
+  always @(negedge clk) begin
+    if (random_traffic) begin
+      automatic int pushed = -1;
+      push_valid = 1'b0;
+      free_valid = 1'b0;
+      if ($urandom % 100 < push_percent) begin
+        automatic bit first = $urandom % 100 < first_percent;
+        automatic int slot = random_slot(first ? IDLE : FLIGHT, -1);
+        if (slot < 0) begin
+          first = !first;
+          slot  = random_slot(first ? IDLE : FLIGHT, -1);
+        end
+        if (slot >= 0) begin
+          drive_push(slot, first, $urandom % 100 < express_percent);
+          pushed = slot;
+        end
+      end
+      if ($urandom % 100 < free_percent) begin
+        automatic int slot = random_slot(FLIGHT, pushed);
+        if (slot >= 0) begin
+          free_valid = 1'b1;
+          free_slot  = slot_t'(slot);
+        end
+      end
+      pick_ready = $urandom % 100 < ready_percent;
+    end
+  end
+
+  task automatic cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic idle_inputs();
+    push_valid = 1'b0;
+    free_valid = 1'b0;
+  endtask
+
+  // Reset the DUT and the model, with pick_ready held high afterwards so
+  // that every issue time is known.
+  task automatic restart(input bit strict_mode);
+    random_traffic = 1'b0;
+    idle_inputs();
+    @(negedge clk);
+    rst_n = 1'b0;
+    cycles(2);
+    model_reset();
+    foreach (frozen[s]) frozen[s] = 1'b0;
+    strict = strict_mode;
+    pick_ready = 1'b1;
+    rst_n = 1'b1;
+  endtask
+
+  // Stop pushing and wait until every queued slot has been picked.
+  task automatic drain(input string phase);
+    int waited = 0;
+    bit busy = 1'b1;
+    random_traffic = 1'b0;
+    idle_inputs();
+    pick_ready = 1'b1;
+    while (busy && waited < 100000) begin
+      busy = 1'b0;
+      foreach (state[s]) if (state[s] == QUEUED) busy = 1'b1;
+      cycles(1);
+      waited++;
+    end
+    check(!busy, $sformatf("%s: queued slots never picked", phase));
+    foreach (delayed_express[i]) begin
+      check(turn_read_at.exists(delayed_express[i]), $sformatf(
+            "%s: express push at %0d delayed without a starvation turn", phase, delayed_express[i]
+            ));
+    end
+    delayed_express.delete();
+  endtask
+
+  // TEST PHASES
+
+  task automatic phase_random(input bit strict_mode, input int length);
+    $display("random traffic, %s", strict_mode ? "pick_ready high" : "backpressure");
+    restart(strict_mode);
+    push_percent = 80;
+    express_percent = 10;
+    first_percent = 40;
+    free_percent = 25;
+    ready_percent = strict_mode ? 100 : 60;
+    random_traffic = 1'b1;
+    cycles(length);
+    drain("random");
+  endtask
+
+  task automatic phase_express();
+    longint bypass_start = bypass_seen;
+    $display("express lane");
+    restart(1'b1);
+    push_percent = 50;
+    express_percent = 100;
+    first_percent = 30;
+    free_percent = 20;
+    random_traffic = 1'b1;
+    cycles(2000);
+    drain("express");
+    check(bypass_seen - bypass_start > 200, "express bypass seldom taken");
+    // mixed with a full ready set
+    push_percent = 90;
+    express_percent = 15;
+    random_traffic = 1'b1;
+    cycles(4000);
+    drain("express mixed");
+  endtask
+
+  // A young ray among older rays that are always ready is only issued by
+  // starvation turns.
+  task automatic phase_starvation();
+    int old_slots = SLOTS * 3 / 4;
+    int young = SLOTS - 1;
+    longint young_waits[$];
+    longint young_push;
+    longint longest = 0;
+    $display("starvation bound");
+    // Fill the ready set with the fetch unit stalled, so that older rays are
+    // always ready once picks start.
+    restart(1'b0);
+    pick_ready = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      @(negedge clk);
+      idle_inputs();
+      drive_push(s, 1'b1, 1'b0);
+    end
+    @(negedge clk);
+    idle_inputs();
+    cycles(4);
+    pick_ready = 1'b1;
+    young_push = -1;
+    repeat (PERIOD * SLOTS * (SLOTS > 64 ? 4 : 12)) begin
+      int slot = -1;
+      @(negedge clk);
+      idle_inputs();
+      // re-push the oldest in-flight old slot, else the young slot
+      for (int s = 0; s < old_slots; s++) begin
+        if (state[s] == FLIGHT && (slot < 0 || push_cycle[s] < push_cycle[slot])) slot = s;
+      end
+      if (slot < 0 && state[young] == FLIGHT) begin
+        if (young_push >= 0) young_waits.push_back(picks - young_push);
+        slot = young;
+        young_push = picks;
+      end
+      if (slot >= 0) drive_push(slot, 1'b0, 1'b0);
+    end
+    drain("starvation");
+    foreach (young_waits[i]) if (young_waits[i] > longest) longest = young_waits[i];
+    $display("young slot picked %0d times, longest wait %0d picks (bound %0d)", young_waits.size(),
+             longest, BOUND);
+    check(young_waits.size() >= 3, "young slot starved outright");
+    check(longest > 2 * PERIOD, "young slot never had to wait for a starvation turn");
+  endtask
+
+  // An old ray stays live while thousands of new rays pass, so the epoch
+  // counter reaches the class the old ray holds and must not wait there.
+  task automatic phase_epoch();
+    longint stuck_epoch;
+    longint epochs_before;
+    $display("epoch rule with a long-lived ray");
+    restart(1'b1);
+    @(negedge clk);
+    drive_push(0, 1'b1, 1'b0);
+    @(negedge clk);
+    idle_inputs();
+    cycles(4);
+    frozen[0] = 1'b1;
+    push_percent = 90;
+    express_percent = 5;
+    first_percent = 60;
+    free_percent = 50;
+    random_traffic = 1'b1;
+    repeat (40) begin
+      cycles(200);
+      // the old ray asks for its next line now and then
+      @(posedge clk);
+      if (state[0] == FLIGHT) begin
+        random_traffic = 1'b0;
+        @(negedge clk);
+        drive_push(0, 1'b0, 1'b0);
+        free_valid = 1'b0;
+        @(negedge clk);
+        idle_inputs();
+        random_traffic = 1'b1;
+      end
+    end
+    check(held_epoch_pushes > 0, "epoch counter never reached the held class");
+    stuck_epoch = current_epoch;
+    drain("epoch held");
+    // release the old ray, the epochs move on
+    while (state[0] != FLIGHT) cycles(1);
+    @(negedge clk);
+    free_valid = 1'b1;
+    free_slot  = '0;
+    @(negedge clk);
+    idle_inputs();
+    epochs_before  = current_epoch;
+    random_traffic = 1'b1;
+    cycles(3000);
+    drain("epoch released");
+    check(current_epoch > stuck_epoch + 2, "epochs did not advance after the old ray ended");
+    $display("epoch held at %0d for %0d new rays, now %0d", stuck_epoch, held_epoch_pushes,
+             current_epoch);
+  endtask
+
+  // Reset in the middle of traffic, then pushes from the first cycle.
+  task automatic phase_reset();
+    $display("reset under traffic");
+    restart(1'b0);
+    push_percent = 80;
+    express_percent = 20;
+    free_percent = 20;
+    ready_percent = 50;
+    random_traffic = 1'b1;
+    repeat (5) begin
+      cycles(300 + $urandom % 200);
+      #2;
+      rst_n = 1'b0;
+      random_traffic = 1'b0;
+      #1;
+      check(!pick_valid, "pick_valid in reset");
+      cycles(2);
+      idle_inputs();
+      model_reset();
+      rst_n = 1'b1;
+      drive_push(3, 1'b1, 1'b1);
+      @(negedge clk);
+      random_traffic = 1'b1;
+    end
+    cycles(500);
+    drain("reset");
+  endtask
+
+  initial begin
+    push = '0;
+    free_slot = '0;
+    idle_inputs();
+    pick_ready = 1'b0;
+    foreach (frozen[s]) frozen[s] = 1'b0;
+    held_epoch_pushes = 0;
+    model_reset();
+    cycles(3);
+    phase_random(1'b1, RANDOM_CYCLES);
+    phase_express();
+    phase_starvation();
+    phase_epoch();
+    phase_random(1'b0, RANDOM_CYCLES);
+    phase_reset();
+    if (errors != 0 || total_picks < 10000 || age_checked < 5000 || turn_picks == 0) begin
+      $fatal(1, "FAIL: %0d errors, %0d picks, %0d age checks, %0d turns", errors, total_picks,
+             age_checked, turn_picks);
+    end
+    $display("PASS: %0d picks, %0d age checks, %0d turn picks, %0d bypasses, longest wait %0d",
+             total_picks, age_checked, turn_picks, bypass_seen, max_wait);
+    $finish;
+  end
+
+endmodule

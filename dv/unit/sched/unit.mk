@@ -1,0 +1,32 @@
+SCHED_BUILD := $(BUILD)/unit/sched
+SCHED_RTL := rtl/xrt_fp_pkg.sv rtl/xrt_pkg.sv -f $(SIM_F) rtl/xrt_ram_1r1w.sv rtl/xrt_fifo.sv \
+	rtl/xrt_sched.sv
+SCHED_TB := dv/unit/sched/tb_sched.sv
+# The testbench keeps its models in plain procedural code, so lint rules for
+# synthesizable code are off for it. The packages hold items the unit never uses.
+SCHED_VFLAGS := $(VERILATOR_FLAGS) --binary --top-module tb_sched -Wno-fatal -Wno-lint -Wno-style
+SCHED_SEEDS ?= 1 2 3
+
+UNIT_TESTS += test-sched
+
+$(SCHED_BUILD)/small/Vtb_sched: $(SCHED_TB) $(filter %.sv,$(SCHED_RTL))
+	mkdir -p $(SCHED_BUILD)/small
+	$(VERILATOR) $(SCHED_VFLAGS) -Mdir $(SCHED_BUILD)/small -o Vtb_sched $(SCHED_RTL) $(SCHED_TB)
+
+$(SCHED_BUILD)/default/Vtb_sched: $(SCHED_TB) $(filter %.sv,$(SCHED_RTL))
+	mkdir -p $(SCHED_BUILD)/default
+	$(VERILATOR) $(SCHED_VFLAGS) +define+SCHED_TB_DEFAULT -Mdir $(SCHED_BUILD)/default \
+	  -o Vtb_sched $(SCHED_RTL) $(SCHED_TB)
+
+.PHONY: test-sched
+test-sched: $(SCHED_BUILD)/small/Vtb_sched $(SCHED_BUILD)/default/Vtb_sched
+	@fail=0; \
+	for s in $(SCHED_SEEDS); do \
+	  if $(SCHED_BUILD)/small/Vtb_sched +verilator+seed+$$s +verilator+rand+reset+2 \
+	    > $(SCHED_BUILD)/small_$$s.log 2>&1; then echo "sched small seed $$s: pass"; \
+	  else echo "sched small seed $$s: FAIL, see $(SCHED_BUILD)/small_$$s.log"; fail=1; fi; \
+	done; \
+	if $(SCHED_BUILD)/default/Vtb_sched +verilator+seed+1 +verilator+rand+reset+2 \
+	  > $(SCHED_BUILD)/default_1.log 2>&1; then echo "sched default seed 1: pass"; \
+	else echo "sched default seed 1: FAIL, see $(SCHED_BUILD)/default_1.log"; fail=1; fi; \
+	exit $$fail

@@ -1,0 +1,522 @@
+// Shader return unit: final responses, candidates, resume commands and slot release.
+module xrt_return
+  import xrt_pkg::*;
+#(
+    parameter xrt_cfg_t CFG = XRT_CFG_DEFAULT,
+    parameter type resume_t = xrt_pkg::resume_t,
+    parameter type resp_t = xrt_pkg::resp_t
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            retire_valid,
+    output logic                            retire_ready,
+    input  retire_t                         retire,
+    input  logic                            done_valid,
+    input  done_t                           done,
+    output logic                            hit_rd_valid,
+    output slot_t                           hit_rd_slot,
+    input  hit_rec_t                        hit_rd_data,
+    input  logic        [CFG.num_slots-1:0] slot_axi_busy,
+    output logic                            resp_valid,
+    input  logic                            resp_ready,
+    output resp_t                           resp,
+    input  logic                            resume_valid,
+    output logic                            resume_ready,
+    input  resume_t                         resume,
+    output logic                            cmd_valid,
+    input  logic                            cmd_ready,
+    output resume_cmd_t                     cmd,
+    output logic                            free_valid,
+    output slot_t                           free_slot,
+    output logic                            err_valid,
+    output err_event_t                      err,
+    output logic                            perf_retired
+);
+
+  localparam int NUM_SLOTS = CFG.num_slots;
+  localparam int INDEX_W = $clog2(NUM_SLOTS);
+  localparam int RETIRE_DEPTH = 4;
+  localparam int QUEUE_DEPTH = 4;  // three in flight plus one for full rate
+  localparam int RETIRE_COUNT_W = $clog2(RETIRE_DEPTH + 1);
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [NUM_SLOTS-1:0] slot_vec_t;
+
+  // Message of one slot as held in the RAM
+  typedef struct packed {
+    tag_t        tag;
+    resp_kind_e  kind;
+    status_e     status;
+    logic [31:0] info;
+    hit_t        cand;
+  } message_t;
+
+  // Response built from a slot message, with its log detail
+  typedef struct packed {
+    resp_t       resp;
+    logic [31:0] info;
+  } slot_resp_t;
+
+  // A reduced configuration leaves the upper slot bits unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic index_t slot_index(slot_t slot);
+    return slot[INDEX_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic is_error(status_e status);
+    return status >= ST_BAD_ORIGIN && status <= ST_STACK_OVERFLOW;
+  endfunction
+
+  // SLOT STATE
+
+  slot_vec_t pending_q;  // message stored, not yet read
+  slot_vec_t final_q;  // stored message is a final response
+  slot_vec_t waiting_q;  // candidate accepted, resume expected
+  slot_vec_t release_q;  // final accepted, free not yet sent
+  seq_t [NUM_SLOTS-1:0] seq_q;
+
+  // MESSAGE PICK
+
+  logic queue_in_ready;
+  logic queue_out_valid;
+  logic queue_out_ready;
+  slot_resp_t queue_in;
+  slot_resp_t queue_out;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic credit_ok;
+  slot_vec_t pending_grant;
+  index_t pending_index;
+  logic take;
+
+  logic sel_valid_q;
+  index_t sel_slot_q;
+  logic sel_final_q;
+  logic build_valid_q;
+  index_t build_slot_q;
+
+  assign credit_ok = (32'(queue_count) + 32'(sel_valid_q) + 32'(build_valid_q)) < QUEUE_DEPTH;
+  assign take = credit_ok && (|pending_q);
+
+  xrt_rr_arb #(
+      .N(NUM_SLOTS)
+  ) u_pending_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (pending_q),
+      .advance    (take),
+      .grant      (pending_grant),
+      .grant_index(pending_index)
+  );
+
+  // MESSAGE STORE
+
+  message_t write_message;
+  message_t read_message;
+
+  assign write_message = '{
+          tag: done.tag,
+          kind: done.kind,
+          status: done.status,
+          info: done.info,
+          cand: done.cand
+      };
+
+  xrt_ram_1r1w #(
+      .WORDS(NUM_SLOTS),
+      .BITS ($bits(message_t))
+  ) u_message_ram (
+      .clk  (clk),
+      .ren  (sel_valid_q),
+      .raddr(sel_slot_q),
+      .rdata(read_message),
+      .wen  (done_valid),
+      .waddr(slot_index(done.slot)),
+      .wdata(write_message)
+  );
+
+  assign hit_rd_valid = sel_valid_q && sel_final_q;
+  assign hit_rd_slot  = slot_t'(sel_slot_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid_q <= 1'b0;
+      sel_slot_q <= '0;
+      sel_final_q <= 1'b0;
+      build_valid_q <= 1'b0;
+      build_slot_q <= '0;
+    end else begin
+      sel_valid_q <= take;
+      if (take) begin
+        sel_slot_q  <= pending_index;
+        sel_final_q <= final_q[pending_index];
+      end
+      build_valid_q <= sel_valid_q;
+      if (sel_valid_q) begin
+        build_slot_q <= sel_slot_q;
+      end
+    end
+  end
+
+  // RESPONSE BUILD
+
+  seq_t build_seq;
+  logic build_candidate;
+
+  assign build_candidate = read_message.kind == RESP_CANDIDATE;
+  assign build_seq = seq_q[build_slot_q] + seq_t'(build_candidate);
+
+  always_comb begin
+    queue_in = '0;
+    queue_in.resp.kind = read_message.kind;
+    queue_in.resp.tag = read_message.tag;
+    queue_in.resp.handle.slot = slot_t'(build_slot_q);
+    queue_in.resp.handle.seq = build_seq;
+    queue_in.resp.status = read_message.status;
+    if (build_candidate) begin
+      queue_in.resp.hit = 1'b1;
+      queue_in.resp.fields = read_message.cand;
+    end else if (read_message.status == ST_HIT) begin
+      queue_in.resp.hit = 1'b1;
+      queue_in.resp.fields = hit_rd_data.hit;
+    end
+    queue_in.info = read_message.info;
+  end
+
+  xrt_fifo #(
+      .T    (slot_resp_t),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (build_valid_q),
+      .in_ready (queue_in_ready),
+      .in_data  (queue_in),
+      .out_valid(queue_out_valid),
+      .out_ready(queue_out_ready),
+      .out_data (queue_out),
+      .count    (queue_count)
+  );
+
+  // RETIRED RAYS
+
+  logic retire_in_ready;
+  logic retire_out_valid;
+  logic retire_out_ready;
+  retire_t retire_out;
+  logic [RETIRE_COUNT_W-1:0] retire_count;
+
+  assign retire_ready = retire_in_ready;
+
+  xrt_fifo #(
+      .T    (retire_t),
+      .DEPTH(RETIRE_DEPTH)
+  ) u_retire_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (retire_valid),
+      .in_ready (retire_in_ready),
+      .in_data  (retire),
+      .out_valid(retire_out_valid),
+      .out_ready(retire_out_ready),
+      .out_data (retire_out),
+      .count    (retire_count)
+  );
+
+  // RESPONSE PORT
+
+  logic resp_valid_q;
+  resp_t resp_q;
+  logic resp_from_slot_q;
+  logic [31:0] resp_info_q;
+  logic prefer_retire_q;
+  logic out_free;
+  logic load_retire;
+  logic load_slot;
+  logic accept;
+  logic accept_final;
+  logic final_event;
+  resp_t retire_resp;
+
+  assign resp_valid = resp_valid_q;
+  assign resp = resp_q;
+
+  assign out_free = !resp_valid_q || resp_ready;
+  assign load_retire = out_free && retire_out_valid && (prefer_retire_q || !queue_out_valid);
+  assign load_slot = out_free && queue_out_valid && !load_retire;
+  assign retire_out_ready = load_retire;
+  assign queue_out_ready = load_slot;
+
+  always_comb begin
+    retire_resp = '0;
+    retire_resp.kind = RESP_FINAL;
+    retire_resp.tag = retire_out.tag;
+    retire_resp.status = retire_out.status;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resp_valid_q <= 1'b0;
+      prefer_retire_q <= 1'b0;
+    end else begin
+      if (out_free) begin
+        resp_valid_q <= load_retire || load_slot;
+      end
+      if (load_retire) begin
+        prefer_retire_q <= 1'b0;
+      end else if (load_slot) begin
+        prefer_retire_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_retire) begin
+      resp_q <= retire_resp;
+      resp_from_slot_q <= 1'b0;
+      resp_info_q <= '0;
+    end else if (load_slot) begin
+      resp_q <= queue_out.resp;
+      resp_from_slot_q <= 1'b1;
+      resp_info_q <= queue_out.info;
+    end
+  end
+
+  assign accept = resp_valid_q && resp_ready;
+  assign accept_final = accept && resp_q.kind == RESP_FINAL;
+  assign final_event = accept_final && is_error(resp_q.status);
+
+  // RESUME CHECK
+
+  logic resume_in_ready;
+  logic check_valid;
+  logic check_ready;
+  resume_t check;
+  index_t check_index;
+  logic check_good;
+  logic bad_go;
+  logic cmd_in_ready;
+  resume_cmd_t cmd_in;
+
+  assign resume_ready = resume_in_ready;
+
+  xrt_skid #(
+      .T(resume_t)
+  ) u_resume_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (resume_valid),
+      .in_ready (resume_in_ready),
+      .in_data  (resume),
+      .out_valid(check_valid),
+      .out_ready(check_ready),
+      .out_data (check)
+  );
+
+  assign check_index = slot_index(check.handle.slot);
+  assign check_good = int'(check.handle.slot) < NUM_SLOTS && waiting_q[check_index]
+      && seq_q[check_index] == check.handle.seq;
+
+  // Command 3 is not defined and acts as ignore.
+  always_comb begin
+    cmd_in.slot = check.handle.slot;
+    cmd_in.t = check.t;
+    if (check.cmd == CMD_ACCEPT || check.cmd == CMD_END) begin
+      cmd_in.cmd = check.cmd;
+    end else begin
+      cmd_in.cmd = CMD_IGNORE;
+    end
+  end
+
+  // A dropped resume yields the log port to a final response event, which
+  // has no buffer. It waits at most one cycle per accepted response.
+  assign bad_go = check_valid && !check_good && !final_event;
+  assign check_ready = check_good ? cmd_in_ready : !final_event;
+
+  xrt_skid #(
+      .T(resume_cmd_t)
+  ) u_cmd_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (check_valid && check_good),
+      .in_ready (cmd_in_ready),
+      .in_data  (cmd_in),
+      .out_valid(cmd_valid),
+      .out_ready(cmd_ready),
+      .out_data (cmd)
+  );
+
+  // SLOT STATE UPDATES
+
+  logic cmd_taken;
+
+  assign cmd_taken = check_valid && check_good && cmd_in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      final_q <= '0;
+      waiting_q <= '0;
+      seq_q <= '0;
+    end else begin
+      if (take) begin
+        pending_q[pending_index] <= 1'b0;
+      end
+      if (done_valid) begin
+        pending_q[slot_index(done.slot)] <= 1'b1;
+        final_q[slot_index(done.slot)]   <= done.kind == RESP_FINAL;
+      end
+      if (build_valid_q) begin
+        seq_q[build_slot_q] <= build_seq;
+      end
+      if (cmd_taken) begin
+        waiting_q[check_index] <= 1'b0;
+      end
+      if (accept && resp_from_slot_q && resp_q.kind == RESP_CANDIDATE) begin
+        waiting_q[slot_index(resp_q.handle.slot)] <= 1'b1;
+      end
+    end
+  end
+
+  // SLOT RELEASE
+
+  slot_vec_t release_ready;
+  slot_vec_t release_grant;
+  index_t release_index;
+  logic release_take;
+  logic free_valid_q;
+  slot_t free_slot_q;
+
+  assign release_ready = release_q & ~slot_axi_busy;
+  assign release_take  = |release_ready;
+
+  xrt_rr_arb #(
+      .N(NUM_SLOTS)
+  ) u_release_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (release_ready),
+      .advance    (release_take),
+      .grant      (release_grant),
+      .grant_index(release_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= '0;
+      free_valid_q <= 1'b0;
+      free_slot_q <= '0;
+    end else begin
+      if (release_take) begin
+        release_q[release_index] <= 1'b0;
+      end
+      if (accept_final && resp_from_slot_q) begin
+        release_q[slot_index(resp_q.handle.slot)] <= 1'b1;
+      end
+      free_valid_q <= release_take;
+      if (release_take) begin
+        free_slot_q <= slot_t'(release_index);
+      end
+    end
+  end
+
+  assign free_valid = free_valid_q;
+  assign free_slot  = free_slot_q;
+
+  // LOG EVENTS AND PERFORMANCE
+
+  logic err_valid_q;
+  err_event_t err_q;
+  logic perf_retired_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_q <= '0;
+      perf_retired_q <= 1'b0;
+    end else begin
+      err_valid_q <= final_event || bad_go;
+      if (final_event) begin
+        err_q.code <= resp_q.status;
+        err_q.slot <= resp_from_slot_q ? resp_q.handle.slot : '0;
+        err_q.tag  <= resp_q.tag;
+        err_q.info <= resp_info_q;
+      end else if (bad_go) begin
+        err_q.code <= ST_BAD_RESUME;
+        err_q.slot <= check.handle.slot;
+        err_q.tag  <= '0;
+        err_q.info <= 32'({check.handle, check.cmd});
+      end
+      perf_retired_q <= accept_final;
+    end
+  end
+
+  assign err_valid = err_valid_q;
+  assign err = err_q;
+  assign perf_retired = perf_retired_q;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The disable condition reads rst_n as data, which is harmless in checks.
+  /* verilator lint_off SYNCASYNCNET */
+
+  initial begin
+    assert (NUM_SLOTS == (1 << INDEX_W))
+    else $error("slot count must be a power of two");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_valid && !resp_ready |=> resp_valid && $stable(
+      resp
+  ))
+  else $error("response changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !pending_q[slot_index(
+      done.slot
+  )])
+  else $error("message for a slot that already has one pending");
+
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !waiting_q[slot_index(
+      done.slot
+  )] && !release_q[slot_index(
+      done.slot
+  )])
+  else $error("message for a slot that waits for a resume or a free");
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> !pending_q[slot_index(
+      free_slot
+  )] && !waiting_q[slot_index(
+      free_slot
+  )])
+  else $error("free of a slot that still has a message");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_valid_q && !build_candidate && read_message.status == ST_HIT |-> hit_rd_data.has_hit)
+  else $error("final hit response without a committed hit");
+
+  assert property (@(posedge clk) disable iff (!rst_n) build_valid_q |-> queue_in_ready)
+  else $error("response queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_ready |-> 32'(retire_count) < RETIRE_DEPTH)
+  else $error("retire FIFO ready while full");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd
+  ))
+  else $error("resume command changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> $onehot(
+      pending_grant
+  ) && pending_grant[pending_index])
+  else $error("message pick without a single grant");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_take |-> release_grant[release_index])
+  else $error("release pick without a grant");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

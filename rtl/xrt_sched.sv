@@ -1,0 +1,473 @@
+// Scheduler that issues one ready ray slot a cycle to the node fetch unit.
+module xrt_sched
+  import xrt_pkg::*;
+#(
+    parameter xrt_cfg_t CFG = XRT_CFG_DEFAULT
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        push_valid,
+    input  sched_push_t push,
+    input  logic        free_valid,
+    input  slot_t       free_slot,
+    output logic        pick_valid,
+    input  logic        pick_ready,
+    output fetch_req_t  pick
+);
+
+  localparam int NUM_SLOTS = CFG.num_slots;
+  localparam int INDEX_W = $clog2(NUM_SLOTS);
+  localparam int NUM_CLASSES = 8;
+  localparam int CLASS_W = $clog2(NUM_CLASSES);
+  localparam int LIVE_W = $clog2(NUM_SLOTS + 1);
+  localparam int EPOCH_RAYS = CFG.epoch_rays;
+  localparam int EPOCH_W = $clog2(EPOCH_RAYS + 1);
+  localparam int STARVE_PERIOD = CFG.starve_period;
+  localparam int TURN_W = $clog2(STARVE_PERIOD + 1);
+  localparam int EXPRESS_DEPTH = CFG.express_depth;
+  localparam int EXPRESS_COUNT_W = $clog2(EXPRESS_DEPTH + 1);
+
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [CLASS_W-1:0] class_t;
+  typedef logic [NUM_SLOTS-1:0] slot_vec_t;
+
+  // Request as held in the RAM, without the slot that addresses it
+  typedef struct packed {
+    mode_e       mode;
+    fetch_kind_e kind;
+    line_t       line;
+    logic        half;
+    logic [1:0]  tri_mask;
+  } entry_t;
+
+  localparam int ENTRY_BITS = $bits(entry_t);
+
+  // HELPERS
+
+  // A reduced configuration leaves the upper slot bits unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic index_t slot_index(slot_t slot);
+    return slot[INDEX_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic fetch_req_t request_of(index_t index, entry_t entry);
+    fetch_req_t req;
+    req.slot     = slot_t'(index);
+    req.mode     = entry.mode;
+    req.kind     = entry.kind;
+    req.line     = entry.line;
+    req.half     = entry.half;
+    req.tri_mask = entry.tri_mask;
+    return req;
+  endfunction
+
+  // Lowest set bit as {valid, index}, reduced as a binary tree.
+  function automatic logic [INDEX_W:0] find_first(slot_vec_t vec);
+    slot_vec_t valid;
+    index_t [NUM_SLOTS-1:0] index;
+    valid = vec;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      index[i] = index_t'(i);
+    end
+    for (int width = NUM_SLOTS >> 1; width >= 1; width = width >> 1) begin
+      for (int i = 0; i < width; i++) begin
+        index[i] = valid[2*i] ? index[2*i] : index[2*i+1];
+        valid[i] = valid[2*i] | valid[2*i+1];
+      end
+    end
+    return {valid[0], index[0]};
+  endfunction
+
+  // READY SET AND AGE STATE
+
+  slot_vec_t ready_q;
+  class_t [NUM_SLOTS-1:0] class_q;
+  logic [NUM_CLASSES-1:0][LIVE_W-1:0] live_q;  // slots holding each class
+  class_t epoch_q;  // class given to new rays
+  logic [EPOCH_W-1:0] epoch_rays_q;  // new rays in the current epoch
+
+  // SELECTION STAGE
+
+  logic [NUM_CLASSES-1:0] cand_valid_q;  // lowest ready slot of each class
+  index_t [NUM_CLASSES-1:0] cand_slot_q;
+  logic starve_valid_q;
+  index_t starve_slot_q;
+  index_t pointer_q;
+  logic [TURN_W-1:0] turn_count_q;
+
+  // ISSUE AND OUTPUT STAGE
+
+  logic read_pending_q;  // RAM read issued last cycle
+  index_t read_slot_q;
+  logic out_valid_q;
+  fetch_req_t out_q;
+  logic spare_valid_q;
+  fetch_req_t spare_q;
+
+  assign pick_valid = out_valid_q;
+  assign pick = out_q;
+
+  // EXPRESS FIFO
+
+  logic express_in_valid;
+  logic express_in_ready;
+  logic express_out_valid;
+  logic express_out_ready;
+  fetch_req_t express_out;
+  logic [EXPRESS_COUNT_W-1:0] express_count;
+
+  xrt_fifo #(
+      .T    (fetch_req_t),
+      .DEPTH(EXPRESS_DEPTH)
+  ) u_express_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (express_in_valid),
+      .in_ready (express_in_ready),
+      .in_data  (push.req),
+      .out_valid(express_out_valid),
+      .out_ready(express_out_ready),
+      .out_data (express_out),
+      .count    (express_count)
+  );
+
+  // ISSUE DECISION
+
+  logic   pop;
+  logic   hold;
+  logic   read_ok;
+  logic   express_ok;
+  logic   turn;
+  logic   starve_fresh;
+  logic   starve_served;
+  logic   starve_claim;
+  logic   take_starve;
+  logic   bypass_offer;
+  logic   express_want;
+  logic   take_express;
+  logic   take_bypass;
+  logic   take_age;
+  logic   issue;
+  class_t age_class;
+  logic   read_en;
+  index_t read_slot;
+
+  assign pop = out_valid_q && pick_ready;
+  assign hold = out_valid_q && !pick_ready;
+
+  // A read lands one cycle after it is issued, so it is issued only when the
+  // output register and the spare still have room without counting a pop.
+  assign read_ok = (2'(hold) + 2'(spare_valid_q) + 2'(read_pending_q)) <= 2'd1;
+  assign express_ok = !hold && !(spare_valid_q && read_pending_q);
+
+  assign turn = turn_count_q == TURN_W'(STARVE_PERIOD - 1);
+
+  // The starvation candidate was found one cycle ago and may be the slot
+  // issued then. That turn is served already, so only the pointer moves.
+  assign starve_fresh = starve_valid_q && !(read_pending_q && read_slot_q == starve_slot_q);
+  assign starve_served = turn && starve_valid_q && !starve_fresh;
+  assign starve_claim = turn && starve_fresh;
+  assign take_starve = starve_claim && read_ok;
+
+  assign bypass_offer = push_valid && push.express && !express_out_valid;
+  assign express_want = express_out_valid || bypass_offer;
+  assign take_express = !starve_claim && express_want && express_ok;
+  assign take_bypass = take_express && !express_out_valid;
+  assign express_out_ready = take_express && express_out_valid;
+
+  // Oldest class first: the class after the current epoch is the oldest one
+  // that can still be live.
+  always_comb begin
+    age_class = epoch_q;
+    for (int step = NUM_CLASSES; step >= 1; step--) begin
+      if (cand_valid_q[class_t'(epoch_q+class_t'(step))]) begin
+        age_class = class_t'(epoch_q + class_t'(step));
+      end
+    end
+  end
+
+  assign take_age = !starve_claim && !express_want && (|cand_valid_q) && read_ok;
+
+  assign issue = take_starve || take_express || take_age;
+  assign read_en = take_starve || take_age;
+  assign read_slot = take_starve ? starve_slot_q : cand_slot_q[age_class];
+
+  // PUSH
+
+  logic   to_ready;
+  logic   epoch_advance;
+  class_t next_epoch;
+  class_t new_class;
+
+  assign express_in_valid = push_valid && push.express && !take_bypass && express_in_ready;
+  assign to_ready = push_valid && !take_bypass && !express_in_valid;
+
+  assign next_epoch = epoch_q + 1'b1;
+  assign epoch_advance = push_valid && push.first &&
+      (epoch_rays_q == EPOCH_W'(EPOCH_RAYS)) && (live_q[next_epoch] == '0);
+  assign new_class = epoch_advance ? next_epoch : epoch_q;
+
+  // REQUEST RAM
+
+  entry_t read_entry;
+  entry_t write_entry;
+
+  assign write_entry = '{
+          mode: push.req.mode,
+          kind: push.req.kind,
+          line: push.req.line,
+          half: push.req.half,
+          tri_mask: push.req.tri_mask
+      };
+
+  xrt_ram_1r1w #(
+      .WORDS(NUM_SLOTS),
+      .BITS (ENTRY_BITS)
+  ) u_request_ram (
+      .clk  (clk),
+      .ren  (read_en),
+      .raddr(read_slot),
+      .rdata(read_entry),
+      .wen  (to_ready),
+      .waddr(slot_index(push.req.slot)),
+      .wdata(write_entry)
+  );
+
+  // READY SET AND CLASSES
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+      class_q <= '0;
+    end else begin
+      if (read_en) begin
+        ready_q[read_slot] <= 1'b0;
+      end
+      if (to_ready) begin
+        ready_q[slot_index(push.req.slot)] <= 1'b1;
+      end
+      if (push_valid && push.first) begin
+        class_q[slot_index(push.req.slot)] <= new_class;
+      end
+    end
+  end
+
+  // EPOCHS
+
+  class_t free_class;
+
+  assign free_class = class_q[slot_index(free_slot)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= '0;
+      epoch_q <= '0;
+      epoch_rays_q <= '0;
+    end else begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        live_q[k] <= live_q[k]
+            + LIVE_W'(push_valid && push.first && new_class == class_t'(k))
+            - LIVE_W'(free_valid && free_class == class_t'(k));
+      end
+      if (epoch_advance) begin
+        epoch_q <= next_epoch;
+        epoch_rays_q <= EPOCH_W'(1);
+      end else if (push_valid && push.first && epoch_rays_q != EPOCH_W'(EPOCH_RAYS)) begin
+        epoch_rays_q <= epoch_rays_q + 1'b1;
+      end
+    end
+  end
+
+  // CLASS CANDIDATES
+
+  // Each class looks for its lowest ready slot other than its registered
+  // candidate, and keeps the candidate when it was not issued and is lower.
+  // The late issue decision then only drives the final select, and the slot
+  // issued this cycle can never reappear next cycle.
+  logic   [NUM_CLASSES-1:0] cand_valid_d;
+  index_t [NUM_CLASSES-1:0] cand_slot_d;
+
+  always_comb begin
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      slot_vec_t members;
+      logic [INDEX_W:0] found;
+      logic picked;
+      logic keep;
+
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        members[s] = ready_q[s] && class_q[s] == class_t'(k)
+            && !(cand_valid_q[k] && cand_slot_q[k] == index_t'(s));
+      end
+      found = find_first(members);
+
+      picked = (take_age && age_class == class_t'(k))
+          || (take_starve && cand_slot_q[k] == starve_slot_q);
+      keep = cand_valid_q[k] && !picked;
+
+      if (keep && (!found[INDEX_W] || cand_slot_q[k] < found[INDEX_W-1:0])) begin
+        cand_valid_d[k] = 1'b1;
+        cand_slot_d[k]  = cand_slot_q[k];
+      end else begin
+        cand_valid_d[k] = found[INDEX_W];
+        cand_slot_d[k]  = found[INDEX_W-1:0];
+      end
+    end
+  end
+
+  // STARVATION CANDIDATE
+
+  logic [INDEX_W:0] starve_after;
+  logic [INDEX_W:0] starve_any;
+  slot_vec_t after_pointer;
+
+  assign after_pointer = {{(NUM_SLOTS - 1) {1'b1}}, 1'b0} << pointer_q;
+  assign starve_after = find_first(ready_q & after_pointer);
+  assign starve_any = find_first(ready_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= '0;
+      cand_slot_q <= '0;
+      starve_valid_q <= 1'b0;
+      starve_slot_q <= '0;
+      pointer_q <= index_t'(NUM_SLOTS - 1);
+      turn_count_q <= '0;
+    end else begin
+      cand_valid_q <= cand_valid_d;
+      cand_slot_q <= cand_slot_d;
+      starve_valid_q <= starve_any[INDEX_W];
+      starve_slot_q <= starve_after[INDEX_W] ? starve_after[INDEX_W-1:0] : starve_any[INDEX_W-1:0];
+      if (take_starve || starve_served) begin
+        pointer_q <= starve_slot_q;
+      end
+      if (issue) begin
+        turn_count_q <= turn ? '0 : turn_count_q + 1'b1;
+      end
+    end
+  end
+
+  // OUTPUT REGISTER AND SPARE
+
+  fetch_req_t express_req;
+  fetch_req_t read_req;
+
+  assign express_req = express_out_valid ? express_out : push.req;
+  assign read_req = request_of(read_slot_q, read_entry);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending_q <= 1'b0;
+      read_slot_q <= '0;
+      out_valid_q <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else begin
+      read_pending_q <= read_en;
+      if (read_en) begin
+        read_slot_q <= read_slot;
+      end
+
+      if (take_express) begin
+        out_valid_q   <= 1'b1;
+        spare_valid_q <= spare_valid_q || read_pending_q;
+      end else if (hold) begin
+        spare_valid_q <= spare_valid_q || read_pending_q;
+      end else begin
+        out_valid_q   <= spare_valid_q || read_pending_q;
+        spare_valid_q <= spare_valid_q && read_pending_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_express) begin
+      out_q <= express_req;
+    end else if (!hold) begin
+      out_q <= spare_valid_q ? spare_q : read_req;
+    end
+    if (read_pending_q && (!spare_valid_q || (!take_express && !hold))) begin
+      spare_q <= read_req;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The disable condition reads rst_n as data, which is harmless in checks.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Slots pushed and not yet handed over to the fetch unit
+  slot_vec_t queued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+    end else begin
+      if (pop) begin
+        queued_q[slot_index(pick.slot)] <= 1'b0;
+      end
+      if (push_valid) begin
+        queued_q[slot_index(push.req.slot)] <= 1'b1;
+      end
+    end
+  end
+
+  initial begin
+    assert (NUM_SLOTS == (1 << INDEX_W))
+    else $error("slot count must be a power of two");
+    assert (STARVE_PERIOD >= 1 && EPOCH_RAYS >= 1 && EXPRESS_DEPTH >= 1)
+    else $error("scheduler configuration out of range");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid |-> int'(push.req.slot) < NUM_SLOTS && !queued_q[slot_index(
+      push.req.slot
+  )])
+  else $error("slot pushed while it is still queued or in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid && free_valid |-> push.req.slot != free_slot)
+  else $error("slot pushed and freed in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> !queued_q[slot_index(
+      free_slot
+  )])
+  else $error("slot freed while it is queued");
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> live_q[free_class] != '0)
+  else $error("free of a slot whose class holds no live ray");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> queued_q[slot_index(
+      pick.slot
+  )])
+  else $error("pick of a slot that was not pushed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid && !pick_ready |=> pick_valid && $stable(
+      pick
+  ))
+  else $error("pick changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) read_en |-> ready_q[read_slot])
+  else $error("issue of a slot that is not ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(hold && spare_valid_q && read_pending_q))
+  else $error("scheduler output overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {take_starve, take_express, take_age}
+  ))
+  else $error("more than one issue in a cycle");
+
+  for (genvar k = 0; k < NUM_CLASSES; k++) begin : gen_class_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cand_valid_q[k] |-> ready_q[cand_slot_q[k]] && class_q[cand_slot_q[k]] == class_t'(k))
+    else $error("class candidate is not a ready slot of its class");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      express_in_valid |-> !express_out_valid || express_count != '0)
+  else $error("express FIFO count out of step");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
