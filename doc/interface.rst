@@ -586,7 +586,8 @@ register write while the unit is busy        window, spill base and invalidate g
 
 A ray waiting on a miss register is never starved: the replay of its line
 takes the first free pipeline slot, or a pick of the scheduler after four
-cycles. A ready ray issues within 16 x 256 picks.
+cycles. A ready ray issues within 16 x 256 picks, plus at most 24 picks that
+were already in the scheduler's pipeline.
 
 Registers
 ---------
@@ -625,15 +626,19 @@ Address      Name                Access        Reset      Fields
 ===========  ==================  ============  =========  ===================================================
 
 ``wc`` means that a write of any value clears the register (for LOG_STATUS,
-the dropped count). ERR_COUNT for codes 0 and 1 reads zero. The performance
-counters wrap.
+the dropped count), whatever ``PSTRB``. A clear in the same cycle as new
+events leaves the count of those events. ERR_COUNT for codes 0 and 1 reads
+zero. The performance counters wrap. Writes to read-only registers are
+ignored without an error. An address that is not a multiple of four is
+unmapped. ``PPROT`` is ignored.
 
 The unit is idle when no slot is in use and no AXI transaction is
 outstanding. Window base and limit, spill base and INVALIDATE can be written
 only while the unit is idle. A write to them at any other time gets
 ``PSLVERR`` and changes nothing, so every check in flight uses the register
 values it started with. The window holds (``WINDOW_LIMIT`` -
-``WINDOW_BASE``) / 128 lines, or none when the limit is not above the base.
+``WINDOW_BASE``) / 128 lines, or none when the limit is not above the base,
+and at most 2^30 lines.
 Writing the window base does not invalidate the cache by itself, because the
 cache holds window-relative lines. Software must set INVALIDATE after it
 changes the memory contents or the window base.
@@ -661,5 +666,8 @@ Code              When                                          Info
 12 AXI_WRITE      a spill write fails after its ray ended       spill block address
                                                                 bits 31:0
 ================  ============================================  =================
+
+A BAD_RESUME entry carries tag 0. A log pop makes room for events from the
+next cycle on.
 
 ``irq`` is high while IRQ_ENABLE.LOG is set and the log is not empty.
