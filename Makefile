@@ -57,7 +57,7 @@ model: model-run
 SYNTH_TOP ?= xrt_top
 synth:
 	mkdir -p $(BUILD)/synth
-	$(SYNTH_CMD) 2>&1 | tee $(BUILD)/synth/$(SYNTH_TOP).log
+	set -o pipefail; $(SYNTH_CMD) 2>&1 | tee $(BUILD)/synth/$(SYNTH_TOP).log
 	syn/report.sh $(BUILD)/synth/$(SYNTH_TOP).log
 
 coverage formal pnr:
