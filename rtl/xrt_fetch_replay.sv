@@ -144,18 +144,22 @@ module xrt_fetch_replay
     end
   end
 
+  // An instance waiter appended in the start cycle is not yet in the
+  // register's flag, so it is taken from the append as well.
+  logic inst_append;
+
+  assign inst_append = list_append && append_req.kind == FETCH_INST;
+
   always_ff @(posedge clk) begin
     if (start_take) begin
       walk_index <= start_index;
       walk_slot  <= head[reg_index_t'(start_index)];
       walk_line  <= start_line;
       walk_error <= start_error;
-      walk_inst  <= start_inst;
+      walk_inst  <= start_inst || (inst_append && append_index == start_index);
     end else begin
       if (deliver_take) walk_slot <= walk_next;
-      if (list_append && append_req.kind == FETCH_INST && append_index == walk_index) begin
-        walk_inst <= 1'b1;
-      end
+      if (inst_append && append_index == walk_index) walk_inst <= 1'b1;
     end
   end
 

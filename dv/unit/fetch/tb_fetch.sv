@@ -256,6 +256,8 @@ module tb_fetch;
   int watch_done_time;
   int watch_delivered;
   int watch_limit;
+  int inst_line;  // line whose instance waiter is timed, -1 for none
+  int inst_delivered;
 
   function automatic void fail(string message);
     errors++;
@@ -290,6 +292,7 @@ module tb_fetch;
              ));
       end
     end
+    if (pipe == 2 && int'(req.line) == inst_line && inst_delivered == 0) inst_delivered = cycle;
     credits_used[pipe]++;
     if (credits_used[pipe] > credit_limit[pipe])
       fail($sformatf("pipe %0d handed a line without a credit", pipe));
@@ -641,6 +644,7 @@ module tb_fetch;
   int cover_column_blocked;
   int cover_error_same_line;
   int cover_stalled_replay;
+  int cover_inst_at_start;
   int overflow_max;
 
   always @(posedge clk) begin
@@ -670,6 +674,9 @@ module tb_fetch;
         cover_error_same_line++;
       if (!u_fetch.advance && u_fetch.deliver_valid && u_fetch.deliver_first)
         cover_stalled_replay++;
+      if (u_fetch.start_take && u_fetch.append_valid && !u_fetch.append_overflow
+          && u_fetch.append_req.kind == FETCH_INST && u_fetch.append_index == u_fetch.start_index)
+        cover_inst_at_start++;
       if (int'(u_fetch.u_replay.overflow_count) > overflow_max)
         overflow_max = int'(u_fetch.u_replay.overflow_count);
     end
@@ -854,6 +861,85 @@ module tb_fetch;
     if (cover_inst_jump == 0) fail("instance register did not jump the replay queue");
   endtask
 
+  function automatic int burst_of(int line);
+    for (int i = 0; i < bursts.size(); i++) if (int'(bursts[i].line) == line) return i;
+    return -1;
+  endfunction
+
+  // An instance waiter whose append lands in the cycle its register starts
+  // the walk must still make the walk steal picks. Hits fill every pick, and
+  // the instance waiter is last of four, so each delivery without a steal
+  // waits four cycles.
+  task automatic run_inst_start();
+    int hits;
+    int line;
+    hits = CacheLines / 2;
+    window_lines = (LINE_W + 1)'(MaxLines);
+    pick_pct = 100;
+    error_pct = 0;
+    outside_pct = 0;
+    credit_delay_max = 2;
+    err_ready_pct = 100;
+    latency_min = 8;
+    latency_max = 8;
+    beat_pct = 100;
+    warm(0, hits);
+    line_space  = hits;
+    picks_total = random_issued + 1000000;
+    fork
+      run_random();
+      begin
+        for (int attempt = 0; attempt < 30; attempt++) begin
+          int offset;
+          offset = attempt % 10;
+          line = CacheLines * 2 + 1 + 2 * attempt;
+          inst_line = line;
+          inst_delivered = 0;
+          force_pick(line, FETCH_NODE);
+          force_pick(line, FETCH_TRI);
+          force_pick(line, FETCH_NODE);
+          // Hold the last beat, then release it around the instance lookup
+          while (burst_of(line) < 0) @(posedge clk);
+          bursts[burst_of(line)].hold_last = 1'b1;
+          while (bursts[burst_of(line)].beat != BEATS_PER_LINE - 1) @(posedge clk);
+          watch_line = line;
+          watch_done_time = 0;
+          watch_delivered = 0;
+          watch_limit = 1000;
+          if (offset < 4) begin
+            force_pick(line, FETCH_INST);
+            repeat (4 - offset) @(posedge clk);
+          end
+          bursts[burst_of(line)].hold_last = 1'b0;
+          if (offset >= 4) begin
+            repeat (offset - 4) @(posedge clk);
+            force_pick(line, FETCH_INST);
+          end
+          while (watch_done_time == 0) @(posedge clk);
+          while (inst_delivered == 0 && cycle - watch_done_time < 1000) @(posedge clk);
+          if (cycle - watch_done_time >= 1000 || inst_delivered - watch_done_time > 14)
+            fail($sformatf(
+                 "offset %0d: instance waiter of line %0d delivered %0d cycles after its last beat",
+                 offset,
+                 line,
+                 inst_delivered - watch_done_time
+                 ));
+          if (debug)
+            $display(
+                "%0d: offset %0d instance delivered after %0d",
+                cycle,
+                offset,
+                inst_delivered - watch_done_time
+            );
+          repeat (20) @(posedge clk);
+        end
+        picks_total = random_issued;
+      end
+    join
+    inst_line = -1;
+    if (cover_inst_at_start == 0) fail("no instance append met the start of its walk");
+  endtask
+
   // Cases found by the protocol models. Each runs over a range of offsets
   // between the last beat of line L and a second lookup, so one of them
   // meets the walk of L in the cycle the case needs.
@@ -966,6 +1052,8 @@ module tb_fetch;
     invalidate = 1'b0;
     watch_done_time = 0;
     watch_delivered = 0;
+    inst_line = -1;
+    inst_delivered = 0;
     reads_open_max = 0;
     ar_count = 0;
     credit_limit[0] = CFG.box_fifo_depth;
@@ -1030,6 +1118,7 @@ module tb_fetch;
         run_meet(test_name);
       end
       "inst_jump": run_inst_jump();
+      "inst_start": run_inst_start();
       "install": begin
         // Few sets and lines, so S1 meets the install on its own set and line
         line_space = (CFG.cache_ways + 2) * CFG.cache_sets;
