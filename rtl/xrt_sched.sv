@@ -82,6 +82,7 @@ module xrt_sched
   // READY SET AND AGE STATE
 
   slot_vec_t ready_q;
+  slot_vec_t aged_q;  // slot holds an age class
   class_t [NUM_SLOTS-1:0] class_q;
   logic [NUM_CLASSES-1:0][LIVE_W-1:0] live_q;  // slots holding each class
   class_t epoch_q;  // class given to new rays
@@ -240,6 +241,7 @@ module xrt_sched
     if (!rst_n) begin
       ready_q <= '0;
       class_q <= '0;
+      aged_q <= '0;
     end else begin
       if (read_en) begin
         ready_q[read_slot] <= 1'b0;
@@ -247,8 +249,12 @@ module xrt_sched
       if (to_ready) begin
         ready_q[slot_index(push.req.slot)] <= 1'b1;
       end
+      if (free_valid) begin
+        aged_q[slot_index(free_slot)] <= 1'b0;
+      end
       if (push_valid && push.first) begin
         class_q[slot_index(push.req.slot)] <= new_class;
+        aged_q[slot_index(push.req.slot)] <= 1'b1;
       end
     end
   end
@@ -256,8 +262,12 @@ module xrt_sched
   // EPOCHS
 
   class_t free_class;
+  logic free_aged;
 
+  // A ray that ends before its first push (a procedural root, say) never
+  // took a class, so its free releases nothing.
   assign free_class = class_q[slot_index(free_slot)];
+  assign free_aged = free_valid && aged_q[slot_index(free_slot)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -268,7 +278,7 @@ module xrt_sched
       for (int k = 0; k < NUM_CLASSES; k++) begin
         live_q[k] <= live_q[k]
             + LIVE_W'(push_valid && push.first && new_class == class_t'(k))
-            - LIVE_W'(free_valid && free_class == class_t'(k));
+            - LIVE_W'(free_aged && free_class == class_t'(k));
       end
       if (epoch_advance) begin
         epoch_q <= next_epoch;
@@ -433,7 +443,7 @@ module xrt_sched
   )])
   else $error("slot freed while it is queued");
 
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> live_q[free_class] != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) free_aged |-> live_q[free_class] != '0)
   else $error("free of a slot whose class holds no live ray");
 
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> queued_q[slot_index(
