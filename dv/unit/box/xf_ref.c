@@ -1,0 +1,229 @@
+#include "xf_ref.h"
+
+#include <string.h>
+
+typedef unsigned __int128 u128;
+
+#define XF_BIAS 511
+#define XF_EXP_MAX 511   /* largest unbiased exponent of a finite value */
+#define XF_EXP_MIN -510  /* smallest unbiased exponent of a nonzero value */
+
+// CLASSIFICATION
+static unsigned exp_field(xf_t a) { return (unsigned)(a >> 23) & 0x3FF; }
+static uint32_t frac_field(xf_t a) { return (uint32_t)a & 0x7FFFFF; }
+static int sign_of(xf_t a) { return (int)(a >> 33) & 1; }
+
+int xf_is_nan(xf_t a) { return exp_field(a) == 0x3FF && frac_field(a) != 0; }
+int xf_is_inf(xf_t a) { return exp_field(a) == 0x3FF && frac_field(a) == 0; }
+int xf_is_zero(xf_t a) { return exp_field(a) == 0; }
+
+xf_t xf_neg(xf_t a) { return xf_is_nan(a) ? XF_QNAN : a ^ XF_SIGN; }
+
+static xf_t signed_zero(int sign) { return sign ? XF_SIGN : 0; }
+static xf_t signed_inf(int sign) { return sign ? XF_NEG_INF : XF_POS_INF; }
+
+int fp_is_nan(uint32_t a) { return (a & 0x7F800000u) == 0x7F800000u && (a & 0x7FFFFFu) != 0; }
+int fp_is_inf(uint32_t a) { return (a & 0x7FFFFFFFu) == 0x7F800000u; }
+int fp_is_zero(uint32_t a) { return (a & 0x7FFFFFFFu) == 0; }
+
+uint32_t fp_bits(float f) {
+  uint32_t bits;
+  memcpy(&bits, &f, sizeof bits);
+  return bits;
+}
+
+float fp_value(uint32_t bits) {
+  float f;
+  memcpy(&f, &bits, sizeof f);
+  return f;
+}
+
+static int msb128(u128 v) {
+  uint64_t high = (uint64_t)(v >> 64);
+  if (high) return 127 - __builtin_clzll(high);
+  return 63 - __builtin_clzll((uint64_t)v);
+}
+
+// ROUNDING
+// Rounds (-1)^sign * m * 2^e (m > 0) to 24 bits, nearest even, then applies
+// the XF range: overflow to infinity, below 2^-510 to a signed zero.
+static xf_t round_xf(int sign, u128 m, int e) {
+  int msb = msb128(m);
+  u128 kept;
+  int exponent;
+  if (msb > 23) {
+    int shift = msb - 23;
+    u128 rest = m & (((u128)1 << shift) - 1);
+    u128 half = (u128)1 << (shift - 1);
+    kept = m >> shift;
+    if (rest > half || (rest == half && (kept & 1))) kept++;
+    if (kept >> 24) {
+      kept >>= 1;
+      shift++;
+    }
+    exponent = e + shift + 23;
+  } else {
+    kept = m << (23 - msb);
+    exponent = e + msb;
+  }
+  if (exponent > XF_EXP_MAX) return signed_inf(sign);
+  if (exponent < XF_EXP_MIN) return signed_zero(sign);
+  return ((xf_t)sign << 33) | ((xf_t)(exponent + XF_BIAS) << 23) | ((xf_t)kept & 0x7FFFFF);
+}
+
+// Finite nonzero value as significand * 2^exponent, 24-bit significand
+static void unpack(xf_t a, u128 *sig, int *exponent) {
+  *sig = (u128)(frac_field(a) | 0x800000u);
+  *exponent = (int)exp_field(a) - XF_BIAS - 23;
+}
+
+// CONVERSIONS
+xf_t xf_from_fp(uint32_t a) {
+  int sign = a >> 31;
+  uint32_t exp = (a >> 23) & 0xFF;
+  uint32_t frac = a & 0x7FFFFF;
+  if (exp == 0xFF) return frac ? XF_QNAN : signed_inf(sign);
+  if (exp == 0) {
+    if (frac == 0) return signed_zero(sign);
+    return round_xf(sign, frac, -149);
+  }
+  return round_xf(sign, frac | 0x800000u, (int)exp - 150);
+}
+
+uint32_t xf_to_fp(xf_t a) {
+  uint32_t sign = (uint32_t)sign_of(a) << 31;
+  int exponent;
+  u128 sig;
+  if (xf_is_nan(a)) return FP32_QNAN;
+  if (xf_is_inf(a)) return sign | 0x7F800000u;
+  if (xf_is_zero(a)) return sign;
+  exponent = (int)exp_field(a) - XF_BIAS;
+  if (exponent > 127) return sign | 0x7F800000u;
+  if (exponent >= -126) return sign | (uint32_t)(exponent + 127) << 23 | frac_field(a);
+
+  // FP32 subnormal: count in units of 2^-149
+  {
+    int shift = -126 - exponent;
+    u128 kept, rest, half;
+    sig = frac_field(a) | 0x800000u;
+    if (shift > 60) shift = 60;
+    kept = sig >> shift;
+    rest = sig & (((u128)1 << shift) - 1);
+    half = (u128)1 << (shift - 1);
+    if (rest > half || (rest == half && (kept & 1))) kept++;
+    return sign | (uint32_t)kept;
+  }
+}
+
+// ARITHMETIC
+xf_t xf_add(xf_t a, xf_t b) {
+  u128 sig_a, sig_b, big, small, m;
+  int exp_a, exp_b, sign, e, distance;
+  if (xf_is_nan(a) || xf_is_nan(b)) return XF_QNAN;
+  if (xf_is_inf(a) && xf_is_inf(b)) return sign_of(a) == sign_of(b) ? a : XF_QNAN;
+  if (xf_is_inf(a)) return a;
+  if (xf_is_inf(b)) return b;
+  if (xf_is_zero(a) && xf_is_zero(b)) return signed_zero(sign_of(a) && sign_of(b));
+  if (xf_is_zero(a)) return b;
+  if (xf_is_zero(b)) return a;
+
+  unpack(a, &sig_a, &exp_a);
+  unpack(b, &sig_b, &exp_b);
+  if (exp_b > exp_a) {
+    xf_t swap = a;
+    a = b;
+    b = swap;
+    unpack(a, &sig_a, &exp_a);
+    unpack(b, &sig_b, &exp_b);
+  }
+
+  // Far below the rounding point the smaller operand only decides the
+  // direction, so a single sticky unit stands in for it.
+  distance = exp_a - exp_b;
+  if (distance <= 64) {
+    big = sig_a << distance;
+    small = sig_b;
+    e = exp_b;
+  } else {
+    big = sig_a << 66;
+    small = 1;
+    e = exp_a - 66;
+  }
+
+  if (sign_of(a) == sign_of(b)) {
+    m = big + small;
+    sign = sign_of(a);
+  } else if (big > small) {
+    m = big - small;
+    sign = sign_of(a);
+  } else if (small > big) {
+    m = small - big;
+    sign = sign_of(b);
+  } else {
+    return 0;
+  }
+  return round_xf(sign, m, e);
+}
+
+xf_t xf_sub(xf_t a, xf_t b) { return xf_add(a, xf_is_nan(b) ? b : b ^ XF_SIGN); }
+
+xf_t xf_mul(xf_t a, xf_t b) {
+  u128 sig_a, sig_b;
+  int exp_a, exp_b;
+  int sign = sign_of(a) ^ sign_of(b);
+  if (xf_is_nan(a) || xf_is_nan(b)) return XF_QNAN;
+  if ((xf_is_inf(a) && xf_is_zero(b)) || (xf_is_zero(a) && xf_is_inf(b))) return XF_QNAN;
+  if (xf_is_inf(a) || xf_is_inf(b)) return signed_inf(sign);
+  if (xf_is_zero(a) || xf_is_zero(b)) return signed_zero(sign);
+  unpack(a, &sig_a, &exp_a);
+  unpack(b, &sig_b, &exp_b);
+  return round_xf(sign, sig_a * sig_b, exp_a + exp_b);
+}
+
+xf_t xf_rcp(uint32_t a) {
+  int sign = a >> 31;
+  uint32_t exp = (a >> 23) & 0xFF;
+  uint32_t frac = a & 0x7FFFFF;
+  u128 sig, numerator, quotient;
+  int e;
+  if (fp_is_nan(a)) return XF_QNAN;
+  if (fp_is_inf(a)) return signed_zero(sign);
+  if (fp_is_zero(a)) return signed_inf(sign);
+  if (exp == 0) {
+    sig = frac;
+    e = -149;
+  } else {
+    sig = frac | 0x800000u;
+    e = (int)exp - 150;
+  }
+
+  // 1 / (sig * 2^e) = (2^100 / sig) * 2^(-100 - e), remainder as sticky bit
+  numerator = (u128)1 << 100;
+  quotient = numerator / sig;
+  return round_xf(sign, (quotient << 1) | (numerator % sig != 0), -101 - e);
+}
+
+// COMPARISON
+// Sign-magnitude order of two non-NaN values, zeros equal
+static int compare(xf_t a, xf_t b) {
+  xf_t mag_a = a & ~XF_SIGN;
+  xf_t mag_b = b & ~XF_SIGN;
+  int neg_a, neg_b;
+  if (xf_is_zero(a) && xf_is_zero(b)) return 0;
+  neg_a = sign_of(a);
+  neg_b = sign_of(b);
+  if (neg_a != neg_b) return neg_a ? -1 : 1;
+  if (mag_a == mag_b) return 0;
+  if (neg_a) return mag_a > mag_b ? -1 : 1;
+  return mag_a < mag_b ? -1 : 1;
+}
+
+int xf_lt(xf_t a, xf_t b) {
+  if (xf_is_nan(a) || xf_is_nan(b)) return 0;
+  return compare(a, b) < 0;
+}
+
+int xf_le(xf_t a, xf_t b) {
+  if (xf_is_nan(a) || xf_is_nan(b)) return 0;
+  return compare(a, b) <= 0;
+}

@@ -1,0 +1,614 @@
+// Checks xrt_intake screening, world-ray constants, slot allocation and flow control.
+module tb_intake #(
+    parameter bit SMALL_CONFIG = 1'b0
+);
+  import xrt_pkg::*;
+  import xrt_fp_pkg::*;
+
+  import "DPI-C" function void intake_seed(longint unsigned seed);
+  import "DPI-C" function int intake_directed_count();
+  import "DPI-C" function int intake_make_directed(int index);
+  import "DPI-C" function int intake_make_good();
+  import "DPI-C" function int intake_make_random();
+  import "DPI-C" function int unsigned ray_origin(
+    int id,
+    int axis
+  );
+  import "DPI-C" function int unsigned ray_dir(
+    int id,
+    int axis
+  );
+  import "DPI-C" function int unsigned ray_tmin(int id);
+  import "DPI-C" function int unsigned ray_tmax(int id);
+  import "DPI-C" function int unsigned ray_flags(int id);
+  import "DPI-C" function int unsigned ray_mask(int id);
+  import "DPI-C" function int unsigned ray_root(int id);
+  import "DPI-C" function int unsigned ray_tag(int id);
+  import "DPI-C" function int ray_status(int id);
+  import "DPI-C" function longint unsigned ray_rcp(
+    int id,
+    int axis
+  );
+  import "DPI-C" function int ray_kx(int id);
+  import "DPI-C" function int ray_ky(int id);
+  import "DPI-C" function int ray_kz(int id);
+  import "DPI-C" function int unsigned ray_shear_x(int id);
+  import "DPI-C" function int unsigned ray_shear_y(int id);
+  import "DPI-C" function longint unsigned ray_shear_z(int id);
+
+  localparam xrt_cfg_t CFG = SMALL_CONFIG ? XRT_CFG_SMALL : XRT_CFG_DEFAULT;
+  localparam int NUM_SLOTS = int'(CFG.num_slots);
+  localparam longint unsigned SEED = 64'h1A7A_CE00_0000_0002;
+  localparam int RANDOM_RAYS = 20_000;
+  localparam int FULL_RAYS = NUM_SLOTS + 40;
+  localparam int QUIET_CYCLES = 60;
+
+  logic clk;
+  logic rst_n;
+  logic ray_valid;
+  logic ray_ready;
+  ray_req_t ray;
+  logic enable;
+  logic world_wr_valid;
+  ray_wr_t world_wr;
+  logic new_valid;
+  logic new_ready;
+  new_ray_t new_ray;
+  logic retire_valid;
+  logic retire_ready;
+  retire_t retire;
+  logic free_valid;
+  slot_t free_slot;
+  logic [SLOT_W:0] slots_in_use;
+  logic perf_accepted;
+
+  xrt_intake #(
+      .CFG(CFG),
+      .ray_req_t(ray_req_t)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ray_valid     (ray_valid),
+      .ray_ready     (ray_ready),
+      .ray           (ray),
+      .enable        (enable),
+      .world_wr_valid(world_wr_valid),
+      .world_wr      (world_wr),
+      .new_valid     (new_valid),
+      .new_ready     (new_ready),
+      .new_ray       (new_ray),
+      .retire_valid  (retire_valid),
+      .retire_ready  (retire_ready),
+      .retire        (retire),
+      .free_valid    (free_valid),
+      .free_slot     (free_slot),
+      .slots_in_use  (slots_in_use),
+      .perf_accepted (perf_accepted)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // SCOREBOARD STATE
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int good_ids[$];  // accepted good rays waiting for their world record
+  int new_ids[$];  // allocated rays waiting on the new-ray port
+  slot_t new_slots[$];
+  int retire_ids[$];
+  bit slot_free[2**SLOT_W];
+  slot_t held[$];  // allocated slots the testbench may free
+  int presented_id;
+  bit presenting;
+  bit pending_free_valid;
+  slot_t pending_free_slot;
+  int unsigned accepted_total;
+  int unsigned perf_total;
+  longint unsigned cycle_count;
+  longint unsigned accept_cycle;
+
+  // settings of the driver
+  int present_percent = 100;
+  int free_percent = 0;
+  int new_ready_percent = 100;
+  int retire_ready_percent = 100;
+  int ray_source = 0;  // 0 random mix, 1 good only
+  int directed_next = 0;
+  bit forced_free = 1'b0;
+  slot_t forced_slot;
+
+  task automatic fail(string message);
+    failed++;
+    if (failed <= 30) begin
+      $display("FAIL at cycle %0d: %s", cycle_count, message);
+    end
+  endtask
+
+  function automatic void model_reset();
+    good_ids.delete();
+    new_ids.delete();
+    new_slots.delete();
+    retire_ids.delete();
+    held.delete();
+    for (int s = 0; s < 2 ** SLOT_W; s++) begin
+      slot_free[s] = s < NUM_SLOTS;
+    end
+    pending_free_valid = 1'b0;
+    presenting = 1'b0;
+  endfunction
+
+  function automatic int lowest_free();
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (slot_free[s]) begin
+        return s;
+      end
+    end
+    return -1;
+  endfunction
+
+  // CHECKS
+  task automatic check_world();
+    int id;
+    int expected_slot;
+    ray_rec_t rec;
+    bit ok;
+    if (good_ids.size() == 0) begin
+      fail("world record without an accepted good ray");
+      return;
+    end
+    id = good_ids.pop_front();
+    expected_slot = lowest_free();
+    rec = world_wr.rec;
+    ok = 1'b1;
+    if (expected_slot < 0 || int'(world_wr.slot) != expected_slot) begin
+      fail($sformatf("ray %0d got slot %0d, lowest free is %0d", id, world_wr.slot, expected_slot));
+      ok = 1'b0;
+    end
+    for (int a = 0; a < 3; a++) begin
+      if (rec.origin[a] !== ray_origin(
+              id, a
+          ) || rec.dir[a] !== ray_dir(
+              id, a
+          ) || rec.rcp[a] !== xf_t'(ray_rcp(
+              id, a
+          ))) begin
+        fail($sformatf(
+             "ray %0d axis %0d: origin %h dir %h rcp %h, expected rcp %h",
+             id,
+             a,
+             rec.origin[a],
+             rec.dir[a],
+             rec.rcp[a],
+             ray_rcp(
+                 id, a
+             )
+             ));
+        ok = 1'b0;
+      end
+    end
+    if (int'(rec.kx) != ray_kx(
+            id
+        ) || int'(rec.ky) != ray_ky(
+            id
+        ) || int'(rec.kz) != ray_kz(
+            id
+        )) begin
+      fail($sformatf(
+           "ray %0d axes %0d %0d %0d, expected %0d %0d %0d",
+           id,
+           rec.kx,
+           rec.ky,
+           rec.kz,
+           ray_kx(
+               id
+           ),
+           ray_ky(
+               id
+           ),
+           ray_kz(
+               id
+           )
+           ));
+      ok = 1'b0;
+    end
+    if (rec.shear_x !== ray_shear_x(
+            id
+        ) || rec.shear_y !== ray_shear_y(
+            id
+        ) || rec.shear_z !== xf_t'(ray_shear_z(
+            id
+        ))) begin
+      fail($sformatf(
+           "ray %0d dir %h %h %h shear %h %h %h, expected %h %h %h",
+           id,
+           rec.dir[0],
+           rec.dir[1],
+           rec.dir[2],
+           rec.shear_x,
+           rec.shear_y,
+           rec.shear_z,
+           ray_shear_x(
+               id
+           ),
+           ray_shear_y(
+               id
+           ),
+           ray_shear_z(
+               id
+           )
+           ));
+      ok = 1'b0;
+    end
+    if (rec.tmin !== ray_tmin(
+            id
+        ) || rec.flags !== ray_flags_t'(ray_flags(
+            id
+        )) || rec.mask !== 8'(ray_mask(
+            id
+        )) || rec.inst_flags !== '0) begin
+      fail($sformatf("ray %0d tmin, flags, mask or instance flags differ", id));
+      ok = 1'b0;
+    end
+    if (ok) begin
+      passed++;
+    end
+    if (expected_slot >= 0) begin
+      slot_free[world_wr.slot] = 1'b0;
+      held.push_back(world_wr.slot);
+    end
+    new_ids.push_back(id);
+    new_slots.push_back(world_wr.slot);
+  endtask
+
+  task automatic check_new();
+    int id;
+    slot_t slot;
+    if (new_ids.size() == 0) begin
+      fail("new ray without a world record");
+      return;
+    end
+    id   = new_ids.pop_front();
+    slot = new_slots.pop_front();
+    if (new_ray.slot !== slot || new_ray.tag !== tag_t'(ray_tag(
+            id
+        )) || new_ray.root !== ray_root(
+            id
+        ) || new_ray.flags !== ray_flags_t'(ray_flags(
+            id
+        )) || new_ray.tmin !== ray_tmin(
+            id
+        ) || new_ray.tmax !== ray_tmax(
+            id
+        )) begin
+      fail($sformatf(
+           "new ray %0d: slot %0d tag %h, expected slot %0d tag %h",
+           id,
+           new_ray.slot,
+           new_ray.tag,
+           slot,
+           ray_tag(
+               id
+           )
+           ));
+    end else begin
+      passed++;
+    end
+  endtask
+
+  task automatic check_retire();
+    int id;
+    if (retire_ids.size() == 0) begin
+      fail("retire without a bad ray");
+      return;
+    end
+    id = retire_ids.pop_front();
+    if (retire.tag !== tag_t'(ray_tag(id)) || int'(retire.status) != ray_status(id)) begin
+      fail($sformatf(
+           "retire of ray %0d: tag %h status %0d, expected tag %h status %0d",
+           id,
+           retire.tag,
+           retire.status,
+           ray_tag(
+               id
+           ),
+           ray_status(
+               id
+           )
+           ));
+    end else begin
+      passed++;
+    end
+  endtask
+
+  // MONITOR
+  // Samples the cycle that ends at this edge. A free takes effect after its
+  // edge, so the one of the previous edge is applied after the allocation check.
+  initial begin
+    forever begin
+      @(posedge clk);
+      monitor();
+    end
+  end
+
+  task automatic monitor();
+    cycle_count++;
+    if (!rst_n) begin
+      if (ray_ready) begin
+        fail("ray_ready high in reset");
+      end
+    end else begin
+      if (world_wr_valid) begin
+        check_world();
+      end
+      if (pending_free_valid) begin
+        slot_free[pending_free_slot] = 1'b1;
+      end
+      pending_free_valid = free_valid;
+      pending_free_slot  = free_slot;
+
+      if (new_valid && new_ready) begin
+        check_new();
+      end
+      if (retire_valid && retire_ready) begin
+        check_retire();
+      end
+      if (perf_accepted) begin
+        perf_total++;
+      end
+      if (ray_valid && ray_ready) begin
+        if (!presenting) begin
+          fail("accepted a ray that was not presented");
+        end
+        if (!enable) begin
+          fail("accepted a ray while disabled");
+        end
+        accepted_total++;
+        accept_cycle = cycle_count;
+        if (ray_status(presented_id) == int'(ST_MISS)) begin
+          good_ids.push_back(presented_id);
+        end else begin
+          retire_ids.push_back(presented_id);
+        end
+        presenting = 1'b0;
+      end
+    end
+  endtask
+
+  // DRIVER
+  function automatic ray_req_t ray_of(int id);
+    ray_req_t value;
+    for (int a = 0; a < 3; a++) begin
+      value.origin[a] = ray_origin(id, a);
+      value.dir[a] = ray_dir(id, a);
+    end
+    value.tmin = ray_tmin(id);
+    value.tmax = ray_tmax(id);
+    value.flags = ray_flags_t'(ray_flags(id));
+    value.mask = 8'(ray_mask(id));
+    value.tlas_root = ray_root(id);
+    value.tag = tag_t'(ray_tag(id));
+    return value;
+  endfunction
+
+  function automatic int next_ray();
+    if (directed_next < intake_directed_count()) begin
+      directed_next++;
+      return intake_make_directed(directed_next - 1);
+    end
+    return (ray_source == 1) ? intake_make_good() : intake_make_random();
+  endfunction
+
+  task automatic drive();
+    @(negedge clk);
+    if (!presenting && $urandom_range(99) < present_percent) begin
+      presented_id = next_ray();
+      presenting   = 1'b1;
+    end
+    ray_valid = presenting;
+    ray = presenting ? ray_of(presented_id) : ray_req_t'({$urandom(), $urandom()});
+
+    new_ready = $urandom_range(99) < new_ready_percent;
+    retire_ready = $urandom_range(99) < retire_ready_percent;
+
+    free_valid = 1'b0;
+    free_slot = slot_t'($urandom());
+    if (forced_free) begin
+      int index[$];
+      index = held.find_first_index(s) with (s == forced_slot);
+      forced_free = 1'b0;
+      if (index.size() == 0) begin
+        fail($sformatf("slot %0d is not held", forced_slot));
+      end else begin
+        held.delete(index[0]);
+        free_valid = 1'b1;
+        free_slot  = forced_slot;
+      end
+    end else if (held.size() != 0 && $urandom_range(99) < free_percent) begin
+      int pick;
+      pick = $urandom_range(held.size() - 1);
+      free_valid = 1'b1;
+      free_slot = held[pick];
+      held.delete(pick);
+    end
+  endtask
+
+  task automatic free_now(slot_t slot);
+    forced_free = 1'b1;
+    forced_slot = slot;
+    drive();
+  endtask
+
+  // The last cycles free nothing, so a free driven last has been sampled
+  // before slots_in_use is compared with the held slots.
+  task automatic wait_quiet();
+    int saved_present;
+    int saved_free;
+    saved_present = present_percent;
+    saved_free = free_percent;
+    present_percent = 0;
+    while (presenting) begin
+      drive();
+    end
+    repeat (QUIET_CYCLES) begin
+      drive();
+    end
+    free_percent = 0;
+    repeat (2) begin
+      drive();
+    end
+    present_percent = saved_present;
+    free_percent = saved_free;
+    if (good_ids.size() != 0 || new_ids.size() != 0 || retire_ids.size() != 0) begin
+      fail($sformatf(
+           "outputs missing: %0d world, %0d new, %0d retire",
+           good_ids.size(),
+           new_ids.size(),
+           retire_ids.size()
+           ));
+    end
+  endtask
+
+  task automatic free_all();
+    int saved_free;
+    int saved_present;
+    saved_free = free_percent;
+    saved_present = present_percent;
+    free_percent = 100;
+    present_percent = 0;
+    while (presenting) begin
+      drive();
+    end
+    repeat (QUIET_CYCLES) begin
+      drive();
+    end
+    while (held.size() != 0) begin
+      drive();
+    end
+    free_percent = saved_free;
+    present_percent = saved_present;
+    wait_quiet();
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int target;
+    intake_seed(SEED);
+    model_reset();
+    cycle_count = 0;
+    accepted_total = 0;
+    perf_total = 0;
+    rst_n = 1'b0;
+    enable = 1'b1;
+    ray_valid = 1'b0;
+    ray = '0;
+    new_ready = 1'b1;
+    retire_ready = 1'b1;
+    free_valid = 1'b0;
+    free_slot = '0;
+
+    // a ray presented while in reset and in the first cycle after it
+    repeat (3) drive();
+    @(negedge clk);
+    rst_n = 1'b1;
+    presented_id = intake_make_good();
+    presenting = 1'b1;
+    ray_valid = 1'b1;
+    ray = ray_of(presented_id);
+    target = int'(cycle_count) + 2;
+    @(negedge clk);
+    @(negedge clk);
+    if (presenting || accept_cycle != longint'(target)) begin
+      fail("ray presented after reset was not accepted at the second edge");
+    end
+    ray_valid = 1'b0;
+
+    // screening vectors and random mix with backpressure and frees
+    free_percent = 30;
+    new_ready_percent = 70;
+    retire_ready_percent = 60;
+    present_percent = 90;
+    target = int'(accepted_total) + RANDOM_RAYS;
+    while (int'(accepted_total) < target) begin
+      drive();
+    end
+    wait_quiet();
+    if (int'(slots_in_use) != held.size()) begin
+      fail($sformatf("slots_in_use %0d, %0d slots held", slots_in_use, held.size()));
+    end
+    free_all();
+
+    // every slot taken in order, then backpressure
+    free_percent = 0;
+    ray_source = 1;
+    new_ready_percent = 100;
+    present_percent = 100;
+    repeat (FULL_RAYS * 2) begin
+      drive();
+    end
+    if (held.size() != NUM_SLOTS || !presenting || ray_ready) begin
+      fail($sformatf("full slots: %0d held, ready %0b", held.size(), ray_ready));
+    end
+    if (int'(slots_in_use) != NUM_SLOTS) begin
+      fail($sformatf("slots_in_use %0d with every slot held", slots_in_use));
+    end
+
+    // freed slots come back lowest first
+    free_now(slot_t'(NUM_SLOTS - 3));
+    free_now(slot_t'(5));
+    free_now(slot_t'(NUM_SLOTS / 2 + 1));
+    repeat (QUIET_CYCLES) begin
+      drive();
+    end
+    if (held.size() != NUM_SLOTS || ray_ready) begin
+      fail("freed slots were not reused");
+    end
+    free_all();
+    ray_source = 0;
+
+    // disabled intake accepts nothing
+    enable = 1'b0;
+    present_percent = 100;
+    repeat (QUIET_CYCLES) begin
+      drive();
+    end
+    enable = 1'b1;
+    wait_quiet();
+
+    // reset in mid-traffic, then traffic again
+    free_percent = 20;
+    new_ready_percent = 50;
+    repeat (500) begin
+      drive();
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    free_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    model_reset();
+    ray_valid = 1'b0;
+    accepted_total = 0;
+    perf_total = 0;
+    rst_n = 1'b1;
+    target = int'(accepted_total) + 3000;
+    while (int'(accepted_total) < target) begin
+      drive();
+    end
+    wait_quiet();
+    free_all();
+    if (slots_in_use != '0) begin
+      fail($sformatf("slots_in_use %0d after every slot was freed", slots_in_use));
+    end
+    if (perf_total != accepted_total) begin
+      fail($sformatf("perf_accepted counted %0d of %0d rays", perf_total, accepted_total));
+    end
+
+    $display("intake: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "intake mismatches");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/xrt_xform_check.sv
+rtl/xrt_xform_apply.sv
+rtl/xrt_xform.sv

@@ -1,0 +1,292 @@
+// Instance transform: mask test, matrix check, object ray and its constants.
+module xrt_xform
+  import xrt_pkg::*;
+  import xrt_fp_pkg::*;
+#(
+    parameter xrt_cfg_t CFG = XRT_CFG_DEFAULT
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       in_valid,
+    input  xform_in_t  in_data,
+    output logic       out_valid,
+    output xform_out_t out_data,
+    output logic       obj_wr_valid,
+    output ray_wr_t    obj_wr
+);
+
+  // Object direction, reciprocal, select, shear multiply, output register
+  localparam int DIR_LAT = FP_MUL_LAT + 2 * FP_ADD_LAT;
+  localparam int ORIGIN_LAT = FP_MUL_LAT + 3 * FP_ADD_LAT;
+  localparam int CHECK_LAT = 2 * FP_MUL_LAT + 3 * FP_ADD_LAT + 1;
+  localparam int XFORM_LAT = DIR_LAT + FP_RCP_LAT + 1 + XF_MUL_LAT + 1;
+  localparam int LAST = XFORM_LAT - 1;  // cycle of the output stage logic
+
+  localparam int SIDE_DELAY = LAST;
+  localparam int CHECK_DELAY = LAST - CHECK_LAT;
+  localparam int ORIGIN_DELAY = LAST - ORIGIN_LAT;
+  localparam int DIR_DELAY = LAST - DIR_LAT;
+  localparam int AXES_DELAY = LAST - DIR_LAT;
+  localparam int RCP_DELAY = LAST - DIR_LAT - FP_RCP_LAT;
+  localparam int SHEAR_Z_DELAY = XF_MUL_LAT;
+
+  typedef struct packed {
+    slot_t slot;
+    logic [INST_W-1:0] inst_id;
+    child_ref_t blas_root;
+    logic [USER_W-1:0] user_id;
+    logic [7:0] inst_flags;
+    logic masked;
+    fp32_t tmin;
+    ray_flags_t flags;
+    logic [7:0] mask;
+  } side_t;
+
+  typedef struct packed {
+    logic [1:0] kx;
+    logic [1:0] ky;
+    logic [1:0] kz;
+  } axes_t;
+
+  // Axis of the largest magnitude, lowest index on ties
+  function automatic logic [1:0] major_axis(fp32_t [2:0] dir);
+    logic [30:0] x, y, z;
+    x = dir[0][30:0];
+    y = dir[1][30:0];
+    z = dir[2][30:0];
+    if (x >= y) begin
+      return (x >= z) ? 2'd0 : 2'd2;
+    end
+    return (y >= z) ? 2'd1 : 2'd2;
+  endfunction
+
+  // Component of a three-element vector, axis 3 never occurs
+  function automatic fp32_t fp_component(fp32_t [2:0] vector, logic [1:0] axis);
+    case (axis)
+      2'd0: return vector[0];
+      2'd1: return vector[1];
+      default: return vector[2];
+    endcase
+  endfunction
+
+  function automatic xf_t xf_component(xf_t [2:0] vector, logic [1:0] axis);
+    case (axis)
+      2'd0: return vector[0];
+      2'd1: return vector[1];
+      default: return vector[2];
+    endcase
+  endfunction
+
+  function automatic logic [1:0] next_axis(logic [1:0] axis);
+    return (axis == 2'd2) ? 2'd0 : axis + 2'd1;
+  endfunction
+
+  function automatic logic fp_bad(fp32_t value);
+    return fp_is_nan(value) || fp_is_inf(value);
+  endfunction
+
+  // VALID PIPE
+  logic [XFORM_LAT-1:0] valid_pipe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_pipe <= '0;
+    end else begin
+      valid_pipe <= {valid_pipe[XFORM_LAT-2:0], in_valid};
+    end
+  end
+
+  // SIDE FIELDS
+  side_t in_side;
+  side_t [SIDE_DELAY-1:0] side_pipe;
+
+  always_comb begin
+    in_side.slot = in_data.slot;
+    in_side.inst_id = in_data.inst_id;
+    in_side.blas_root = in_data.inst.blas_root;
+    in_side.user_id = in_data.inst.user_id;
+    in_side.inst_flags = in_data.inst.flags;
+    in_side.masked = (in_data.inst.mask & in_data.mask) == '0;
+    in_side.tmin = in_data.tmin;
+    in_side.flags = in_data.flags;
+    in_side.mask = in_data.mask;
+  end
+
+  always_ff @(posedge clk) begin
+    side_pipe <= {side_pipe[SIDE_DELAY-2:0], in_side};
+  end
+
+  // MATRIX CHECK
+  logic matrix_ok;
+  logic [CHECK_DELAY-1:0] matrix_ok_pipe;
+
+  xrt_xform_check u_check (
+      .clk      (clk),
+      .matrix   (in_data.inst.matrix),
+      .matrix_ok(matrix_ok)
+  );
+
+  always_ff @(posedge clk) begin
+    matrix_ok_pipe <= {matrix_ok_pipe[CHECK_DELAY-2:0], matrix_ok};
+  end
+
+  // TRANSFORM
+  fp32_t [2:0] object_dir;
+  fp32_t [2:0] object_origin;
+  fp32_t [DIR_DELAY-1:0][2:0] dir_pipe;
+  fp32_t [ORIGIN_DELAY-1:0][2:0] origin_pipe;
+
+  xrt_xform_apply u_apply (
+      .clk          (clk),
+      .matrix       (in_data.inst.matrix),
+      .origin       (in_data.origin),
+      .dir          (in_data.dir),
+      .object_dir   (object_dir),
+      .object_origin(object_origin)
+  );
+
+  always_ff @(posedge clk) begin
+    dir_pipe <= {dir_pipe[DIR_DELAY-2:0], object_dir};
+    origin_pipe <= {origin_pipe[ORIGIN_DELAY-2:0], object_origin};
+  end
+
+  // AXES AND RECIPROCAL
+  axes_t dir_axes;
+  xf_t [1:0] shear_operand;
+  axes_t [AXES_DELAY-1:0] axes_pipe;
+  xf_t [FP_RCP_LAT:0][1:0] shear_operand_pipe;
+  xf_t [2:0] rcp;
+  fp32_t [2:0] unused_rcp_fp32;
+  xf_t [RCP_DELAY-1:0][2:0] rcp_pipe;
+
+  always_comb begin
+    dir_axes.kz = major_axis(object_dir);
+    dir_axes.kx = next_axis(dir_axes.kz);
+    dir_axes.ky = next_axis(dir_axes.kx);
+    if (fp_component(object_dir, dir_axes.kz) [31]) begin
+      {dir_axes.kx, dir_axes.ky} = {dir_axes.ky, dir_axes.kx};
+    end
+    shear_operand[0] = fp_to_xf(fp_component(object_dir, dir_axes.kx));
+    shear_operand[1] = fp_to_xf(fp_component(object_dir, dir_axes.ky));
+  end
+
+  always_ff @(posedge clk) begin
+    axes_pipe <= {axes_pipe[AXES_DELAY-2:0], dir_axes};
+    shear_operand_pipe <= {shear_operand_pipe[FP_RCP_LAT-1:0], shear_operand};
+  end
+
+  for (genvar a = 0; a < 3; a++) begin : g_rcp
+    xrt_fp_rcp u_rcp (
+        .clk(clk),
+        .a  (object_dir[a]),
+        .y  (unused_rcp_fp32[a]),
+        .yx (rcp[a])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    rcp_pipe <= {rcp_pipe[RCP_DELAY-2:0], rcp};
+  end
+
+  // SHEAR
+  xf_t select_rcp;
+  xf_t [1:0] shear_xf;
+  xf_t [SHEAR_Z_DELAY-1:0] shear_z_pipe;
+
+  always_ff @(posedge clk) begin
+    select_rcp   <= xf_component(rcp, axes_pipe[FP_RCP_LAT-1].kz);
+    shear_z_pipe <= {shear_z_pipe[SHEAR_Z_DELAY-2:0], select_rcp};
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_shear
+    xrt_xf_mul u_shear (
+        .clk(clk),
+        .a  (shear_operand_pipe[FP_RCP_LAT][k]),
+        .b  (select_rcp),
+        .y  (shear_xf[k])
+    );
+  end
+
+  // RESULT
+  side_t last_side;
+  axes_t last_axes;
+  fp32_t [2:0] last_origin;
+  fp32_t [2:0] last_dir;
+  logic object_bad;
+  xform_result_e result;
+  ray_rec_t object_rec;
+
+  assign last_side = side_pipe[SIDE_DELAY-1];
+  assign last_axes = axes_pipe[AXES_DELAY-1];
+  assign last_origin = origin_pipe[ORIGIN_DELAY-1];
+  assign last_dir = dir_pipe[DIR_DELAY-1];
+
+  always_comb begin
+    object_bad = fp_is_zero(last_dir[0]) && fp_is_zero(last_dir[1]) && fp_is_zero(last_dir[2]);
+    for (int a = 0; a < 3; a++) begin
+      if (fp_bad(last_origin[a]) || fp_bad(last_dir[a])) begin
+        object_bad = 1'b1;
+      end
+    end
+
+    if (last_side.masked) begin
+      result = XF_MASKED;
+    end else if (!matrix_ok_pipe[CHECK_DELAY-1] || object_bad) begin
+      result = XF_BAD;
+    end else begin
+      result = XF_ENTER;
+    end
+
+    object_rec.origin = last_origin;
+    object_rec.dir = last_dir;
+    object_rec.rcp = rcp_pipe[RCP_DELAY-1];
+    object_rec.kx = last_axes.kx;
+    object_rec.ky = last_axes.ky;
+    object_rec.kz = last_axes.kz;
+    object_rec.shear_x = xf_to_fp(shear_xf[0]);
+    object_rec.shear_y = xf_to_fp(shear_xf[1]);
+    object_rec.shear_z = shear_z_pipe[SHEAR_Z_DELAY-1];
+    object_rec.tmin = last_side.tmin;
+    object_rec.flags = last_side.flags;
+    object_rec.mask = last_side.mask;
+    object_rec.inst_flags = last_side.inst_flags;
+  end
+
+  // OUTPUT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      obj_wr_valid <= 1'b0;
+    end else begin
+      out_valid <= valid_pipe[XFORM_LAT-2];
+      obj_wr_valid <= valid_pipe[XFORM_LAT-2] && (result == XF_ENTER);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_data.slot <= last_side.slot;
+    out_data.result <= result;
+    out_data.blas_root <= last_side.blas_root;
+    out_data.inst_id <= last_side.inst_id;
+    out_data.user_id <= last_side.user_id;
+    out_data.inst_flags <= last_side.inst_flags;
+    obj_wr.slot <= last_side.slot;
+    obj_wr.rec <= object_rec;
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The disable condition reads rst_n as data, which is harmless in checks.
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##XFORM_LAT out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |-> ##XFORM_LAT !out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      obj_wr_valid |-> out_valid && out_data.result == XF_ENTER && obj_wr.slot == out_data.slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_data.result == XF_ENTER |-> obj_wr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid |-> 32'(in_data.slot) < CFG.num_slots);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
