@@ -424,7 +424,8 @@ Instance transform
    distance in object space is a distance along the world ray.
 
 A bad instance is a miss for the ray and a BAD_MATRIX log event carrying the
-instance index. A masked-out instance is a miss without an event.
+instance index. A masked-out instance is a miss without an event, and its
+matrix is not judged.
 
 Traversal
 ---------
