@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# Applies each mutant of mutants.tsv whose test is active to a copy of the
+# tree and runs that test there. A mutant is killed when its test fails;
+# a build error or a wall-clock time-out is never a kill.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+root=$PWD
+table=dv/mutants/mutants.tsv
+active=dv/mutants/active_tests.txt
+waived=dv/mutants/waived.tsv
+work=${BUILD:-build}/mutants
+jobs=${MUTANT_JOBS:-4}
+mkdir -p "$work"
+
+run_one() {
+  local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
+  local dir=$work/$id log=$work/$id.log
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
+  # The line number is a hint: a line that moved is found again by its text
+  if [ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]; then
+    local matches
+    matches=$(OLD="$old" perl -ne 'print "$.\n" if $_ eq "$ENV{OLD}\n"' "$dir/$file")
+    if [ "$(printf '%s\n' "$matches" | grep -c .)" -ne 1 ]; then
+      echo "$id LINE_GONE $file:$line"
+      return
+    fi
+    line=$matches
+  fi
+  OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$dir/$file"
+  if ! (cd "$dir" && verilator --lint-only -Wno-fatal --top-module xrt_top -f rtl/xrt_macros_sim.f -f rtl/xrt_top.f) > "$log" 2>&1; then
+    echo "$id NO_BUILD $file:$line"
+    return
+  fi
+  timeout 900 make -C "$dir" --no-print-directory BUILD="$root/$dir/build" "$test" >> "$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 124 ]; then
+    echo "$id TIMEOUT $test"
+  elif [ $rc -ne 0 ]; then
+    if grep -q "^%Error" "$log" && ! grep -q "passed\|failed\|FAIL\|mismatch\|Assertion" "$log"; then
+      echo "$id NO_BUILD $test"
+    else
+      echo "$id KILLED $test"
+    fi
+  else
+    echo "$id SURVIVED $test"
+  fi
+}
+export -f run_one
+export root work
+
+[ -f "$table" ] && [ -f "$active" ] || { echo "mutant table or active list missing"; exit 1; }
+rows=$(tail -n +2 "$table" | awk -F'\t' 'NR==FNR { on[$1] = 1; next } on[$5]' "$active" -)
+[ -n "$rows" ] || { echo "no active mutants"; exit 1; }
+
+results=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind test old new; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _)
+printf '%s\n' "$results" | sort
+
+killed=$(grep -c " KILLED " <<< "$results")
+waived_count=0
+bad=0
+while read -r id status rest; do
+  case $status in
+    KILLED) ;;
+    SURVIVED)
+      if [ -f "$waived" ] && grep -q "^$id	" "$waived"; then waived_count=$((waived_count + 1)); else bad=$((bad + 1)); fi ;;
+    *) bad=$((bad + 1)) ;;
+  esac
+done <<< "$results"
+[ "$waived_count" -le 2 ] || { echo "more than two waived mutants"; bad=$((bad + 1)); }
+echo "mutants: $killed killed, $waived_count waived, $bad not killed"
+[ "$bad" -eq 0 ]
