@@ -1,0 +1,1021 @@
+#include "xrt_ref.h"
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+typedef unsigned __int128 u128;
+
+/* FP32 */
+
+float xrt_f32(uint32_t bits)
+{
+  float value;
+  memcpy(&value, &bits, 4);
+  return value;
+}
+
+uint32_t xrt_bits(float value)
+{
+  uint32_t bits;
+  memcpy(&bits, &value, 4);
+  return bits;
+}
+
+static float canon(float value)
+{
+  return isnan(value) ? xrt_f32(FP32_QNAN) : value;
+}
+
+float xrt_fadd(float a, float b) { return canon(a + b); }
+float xrt_fsub(float a, float b) { return canon(a - b); }
+float xrt_fmul(float a, float b) { return canon(a * b); }
+
+static int fp_le(float a, float b) { return a <= b; }
+static int fp_lt(float a, float b) { return a < b; }
+
+/* XF FIELDS */
+
+static int xf_sign(xf_t a) { return (int)((a >> 33) & 1); }
+static int xf_exp(xf_t a) { return (int)((a >> 23) & 0x3FF); }
+static uint32_t xf_frac(xf_t a) { return (uint32_t)(a & 0x7FFFFF); }
+
+int xrt_xf_is_nan(xf_t a) { return xf_exp(a) == 1023 && xf_frac(a) != 0; }
+int xrt_xf_is_inf(xf_t a) { return xf_exp(a) == 1023 && xf_frac(a) == 0; }
+int xrt_xf_is_zero(xf_t a) { return xf_exp(a) == 0; }
+
+static xf_t xf_pack(int sign, int exp, uint32_t frac)
+{
+  return ((xf_t)(sign & 1) << 33) | ((xf_t)(exp & 0x3FF) << 23) | (frac & 0x7FFFFF);
+}
+
+static xf_t xf_inf(int sign) { return xf_pack(sign, 1023, 0); }
+static xf_t xf_zero(int sign) { return xf_pack(sign, 0, 0); }
+
+/* Significand and scale of a finite nonzero value: value = sig * 2^e2 */
+static void xf_split(xf_t a, uint32_t *sig, int *e2)
+{
+  *sig = xf_frac(a) | 0x800000u;
+  *e2 = xf_exp(a) - 511 - 23;
+}
+
+static int msb128(u128 value)
+{
+  int position = -1;
+  while (value) {
+    value >>= 1;
+    position++;
+  }
+  return position;
+}
+
+/* Round sign * (mant * 2^e2 + sticky below) to XF. The sticky flag may be set
+   only when mant already has more than 24 bits. */
+static xf_t xf_round(int sign, u128 mant, int e2, int sticky)
+{
+  if (mant == 0)
+    return xf_zero(sign);
+  int top = msb128(mant);
+  if (top > 23) {
+    int shift = top - 23;
+    u128 rem = mant & (((u128)1 << shift) - 1);
+    u128 half = (u128)1 << (shift - 1);
+    mant >>= shift;
+    e2 += shift;
+    if (rem > half || (rem == half && (sticky || (mant & 1))))
+      mant++;
+    if (mant == ((u128)1 << 24)) {
+      mant >>= 1;
+      e2++;
+    }
+  } else {
+    if (sticky) {
+      fprintf(stderr, "xf_round: sticky on a short significand\n");
+      abort();
+    }
+    mant <<= (23 - top);
+    e2 -= (23 - top);
+  }
+  int biased = e2 + 23 + 511;
+  if (biased >= 1023)
+    return xf_inf(sign);
+  if (biased < 1)
+    return xf_zero(sign);
+  return xf_pack(sign, biased, (uint32_t)mant & 0x7FFFFF);
+}
+
+/* CONVERSIONS */
+
+xf_t xrt_x(float a)
+{
+  uint32_t bits = xrt_bits(a);
+  int sign = bits >> 31;
+  int exp = (bits >> 23) & 0xFF;
+  uint32_t frac = bits & 0x7FFFFF;
+  if (exp == 0xFF)
+    return frac ? XF_QNAN : xf_inf(sign);
+  if (exp == 0) {
+    if (frac == 0)
+      return xf_zero(sign);
+    return xf_round(sign, frac, -149, 0);
+  }
+  return xf_pack(sign, exp + 384, frac);
+}
+
+double xrt_xf_to_double(xf_t a)
+{
+  if (xrt_xf_is_nan(a))
+    return NAN;
+  int sign = xf_sign(a);
+  if (xrt_xf_is_inf(a))
+    return sign ? -INFINITY : INFINITY;
+  if (xrt_xf_is_zero(a))
+    return sign ? -0.0 : 0.0;
+  uint32_t sig;
+  int e2;
+  xf_split(a, &sig, &e2);
+  double value = ldexp((double)sig, e2);
+  return sign ? -value : value;
+}
+
+/* The double holds the XF value exactly, so the cast is the only rounding. */
+float xrt_f(xf_t a)
+{
+  if (xrt_xf_is_nan(a))
+    return xrt_f32(FP32_QNAN);
+  return (float)xrt_xf_to_double(a);
+}
+
+/* XF ARITHMETIC */
+
+xf_t xrt_xmul(xf_t a, xf_t b)
+{
+  if (xrt_xf_is_nan(a) || xrt_xf_is_nan(b))
+    return XF_QNAN;
+  int sign = xf_sign(a) ^ xf_sign(b);
+  if (xrt_xf_is_inf(a) || xrt_xf_is_inf(b)) {
+    if (xrt_xf_is_zero(a) || xrt_xf_is_zero(b))
+      return XF_QNAN;
+    return xf_inf(sign);
+  }
+  if (xrt_xf_is_zero(a) || xrt_xf_is_zero(b))
+    return xf_zero(sign);
+  uint32_t sa, sb;
+  int ea, eb;
+  xf_split(a, &sa, &ea);
+  xf_split(b, &sb, &eb);
+  return xf_round(sign, (u128)((uint64_t)sa * sb), ea + eb, 0);
+}
+
+xf_t xrt_xadd(xf_t a, xf_t b)
+{
+  if (xrt_xf_is_nan(a) || xrt_xf_is_nan(b))
+    return XF_QNAN;
+  if (xrt_xf_is_inf(a) && xrt_xf_is_inf(b))
+    return xf_sign(a) == xf_sign(b) ? a : XF_QNAN;
+  if (xrt_xf_is_inf(a))
+    return a;
+  if (xrt_xf_is_inf(b))
+    return b;
+  if (xrt_xf_is_zero(a) && xrt_xf_is_zero(b))
+    return xf_zero(xf_sign(a) & xf_sign(b));
+  if (xrt_xf_is_zero(a))
+    return b;
+  if (xrt_xf_is_zero(b))
+    return a;
+
+  uint32_t sa, sb;
+  int ea, eb;
+  xf_split(a, &sa, &ea);
+  xf_split(b, &sb, &eb);
+  int sign_a = xf_sign(a), sign_b = xf_sign(b);
+  if (eb > ea) {
+    uint32_t ts = sa; sa = sb; sb = ts;
+    int te = ea; ea = eb; eb = te;
+    int tg = sign_a; sign_a = sign_b; sign_b = tg;
+  }
+
+  /* Past 100 bits of alignment the smaller operand only acts as sticky, so
+     a one in the lowest position stands for it. */
+  int diff = ea - eb;
+  u128 big, small;
+  int e2;
+  if (diff <= 100) {
+    big = (u128)sa << diff;
+    small = sb;
+    e2 = eb;
+  } else {
+    big = (u128)sa << 100;
+    small = 1;
+    e2 = ea - 100;
+  }
+
+  if (sign_a == sign_b)
+    return xf_round(sign_a, big + small, e2, 0);
+  if (big == small)
+    return xf_zero(0);
+  if (big > small)
+    return xf_round(sign_a, big - small, e2, 0);
+  return xf_round(sign_b, small - big, e2, 0);
+}
+
+xf_t xrt_xsub(xf_t a, xf_t b)
+{
+  if (xrt_xf_is_nan(b))
+    return XF_QNAN;
+  return xrt_xadd(a, b ^ ((xf_t)1 << 33));
+}
+
+xf_t xrt_rcpx(float a)
+{
+  xf_t x = xrt_x(a);
+  if (xrt_xf_is_nan(x))
+    return XF_QNAN;
+  if (xrt_xf_is_zero(x))
+    return xf_inf(xf_sign(x));
+  if (xrt_xf_is_inf(x))
+    return xf_zero(xf_sign(x));
+  uint32_t sig;
+  int e2;
+  xf_split(x, &sig, &e2);
+  u128 numerator = (u128)1 << 60;
+  u128 quotient = numerator / sig;
+  int sticky = (numerator % sig) != 0;
+  return xf_round(xf_sign(x), quotient, -60 - e2, sticky);
+}
+
+/* Same NaN and signed-zero rules as the hardware's min and max */
+static int xf_lt(xf_t a, xf_t b) { return xrt_xf_to_double(a) < xrt_xf_to_double(b); }
+static int xf_le(xf_t a, xf_t b) { return xrt_xf_to_double(a) <= xrt_xf_to_double(b); }
+
+static xf_t xf_max(xf_t a, xf_t b)
+{
+  if (xrt_xf_is_nan(a))
+    return xrt_xf_is_nan(b) ? XF_QNAN : b;
+  if (xrt_xf_is_nan(b))
+    return a;
+  if (xf_lt(a, b))
+    return b;
+  if (xf_lt(b, a))
+    return a;
+  return xf_sign(a) ? b : a;
+}
+
+static xf_t xf_min(xf_t a, xf_t b)
+{
+  if (xrt_xf_is_nan(a))
+    return xrt_xf_is_nan(b) ? XF_QNAN : b;
+  if (xrt_xf_is_nan(b))
+    return a;
+  if (xf_lt(a, b))
+    return a;
+  if (xf_lt(b, a))
+    return b;
+  return xf_sign(a) ? a : b;
+}
+
+/* PER-RAY CONSTANTS */
+
+void xrt_consts(xrt_consts_t *c, const float origin[3], const float dir[3])
+{
+  for (int i = 0; i < 3; i++) {
+    c->origin[i] = origin[i];
+    c->dir[i] = dir[i];
+    c->rcp[i] = xrt_rcpx(dir[i]);
+  }
+  int kz = 0;
+  if (fabsf(dir[1]) > fabsf(dir[kz]))
+    kz = 1;
+  if (fabsf(dir[2]) > fabsf(dir[kz]))
+    kz = 2;
+  int kx = (kz + 1) % 3;
+  int ky = (kx + 1) % 3;
+  if (xrt_bits(dir[kz]) >> 31) {
+    int swap = kx; kx = ky; ky = swap;
+  }
+  c->kx = kx;
+  c->ky = ky;
+  c->kz = kz;
+  c->shear_x = xrt_f(xrt_xmul(xrt_x(dir[kx]), c->rcp[kz]));
+  c->shear_y = xrt_f(xrt_xmul(xrt_x(dir[ky]), c->rcp[kz]));
+  c->shear_z = c->rcp[kz];
+}
+
+static int is_finite_f(float a) { return !isnan(a) && !isinf(a); }
+
+int xrt_flags_bad(uint16_t flags)
+{
+  if (flags & 0xFE00)
+    return 1;
+  int opacity = !!(flags & XRT_RF_FORCE_OPAQUE) + !!(flags & XRT_RF_FORCE_NON_OPAQUE) +
+                !!(flags & XRT_RF_CULL_OPAQUE) + !!(flags & XRT_RF_CULL_NON_OPAQUE);
+  if (opacity > 1)
+    return 1;
+  if ((flags & XRT_RF_CULL_BACK) && (flags & XRT_RF_CULL_FRONT))
+    return 1;
+  if ((flags & XRT_RF_SKIP_TRIANGLES) && (flags & XRT_RF_SKIP_PROCEDURAL))
+    return 1;
+  if ((flags & XRT_RF_SKIP_TRIANGLES) && (flags & (XRT_RF_CULL_BACK | XRT_RF_CULL_FRONT)))
+    return 1;
+  return 0;
+}
+
+int xrt_intake_status(const xrt_ray_t *ray)
+{
+  for (int i = 0; i < 3; i++)
+    if (!is_finite_f(ray->origin[i]))
+      return XRT_BAD_ORIGIN;
+  for (int i = 0; i < 3; i++)
+    if (!is_finite_f(ray->dir[i]))
+      return XRT_BAD_DIRECTION;
+  if (ray->dir[0] == 0.0f && ray->dir[1] == 0.0f && ray->dir[2] == 0.0f)
+    return XRT_ZERO_DIRECTION;
+  if (isnan(ray->tmin) || isnan(ray->tmax) || ray->tmin < 0.0f || ray->tmin > ray->tmax ||
+      (isinf(ray->tmin) && ray->tmin > 0))
+    return XRT_BAD_INTERVAL;
+  if (xrt_flags_bad(ray->flags))
+    return XRT_BAD_FLAGS;
+  if (ray->mask == 0)
+    return XRT_MASK_ZERO;
+  return 0;
+}
+
+/* BOX TEST */
+
+static const xf_t XF_WIDEN_DOWN = ((xf_t)510 << 23) | 0x7FFFF0;  /* 1 - 2^-20 */
+static const xf_t XF_WIDEN_UP = ((xf_t)511 << 23) | 0x000008;    /* 1 + 2^-20 */
+
+static int slab64(const xrt_consts_t *c, const float lo[3], const float hi[3], float tmin,
+                  float t_best)
+{
+  double enter = tmin, leave = t_best;
+  for (int a = 0; a < 3; a++) {
+    double o = c->origin[a], d = c->dir[a];
+    if (d == 0.0) {
+      if (o < lo[a] || o > hi[a])
+        return 0;
+      continue;
+    }
+    double near = d > 0 ? lo[a] : hi[a];
+    double far = d > 0 ? hi[a] : lo[a];
+    double tn = (near - o) / d, tf = (far - o) / d;
+    if (tn > enter)
+      enter = tn;
+    if (tf < leave)
+      leave = tf;
+  }
+  return enter <= leave;
+}
+
+int xrt_box_test(const xrt_consts_t *c, const float lo[3], const float hi[3], float tmin,
+                 float t_best, xf_t *t_enter_out, int *self_check_error)
+{
+  for (int a = 0; a < 3; a++)
+    if (isnan(lo[a]) || isnan(hi[a]))
+      return 0;
+
+  xf_t tn[3], tf[3];
+  for (int a = 0; a < 3; a++) {
+    xf_t r = c->rcp[a];
+    int negative = xf_sign(r);
+    float near = negative ? hi[a] : lo[a];
+    float far = negative ? lo[a] : hi[a];
+    xf_t o = xrt_x(c->origin[a]);
+    xf_t dn = xrt_xsub(xrt_x(near), o);
+    xf_t df = xrt_xsub(xrt_x(far), o);
+    int special_n = (xrt_xf_is_zero(dn) && xrt_xf_is_inf(r)) ||
+                    (xrt_xf_is_inf(dn) && xrt_xf_is_zero(r));
+    int special_f = (xrt_xf_is_zero(df) && xrt_xf_is_inf(r)) ||
+                    (xrt_xf_is_inf(df) && xrt_xf_is_zero(r));
+    tn[a] = special_n ? XF_NEG_INF : xrt_xmul(dn, r);
+    tf[a] = special_f ? XF_POS_INF : xrt_xmul(df, r);
+  }
+  xf_t t_enter = xf_max(xf_max(tn[0], tn[1]), tn[2]);
+  xf_t t_exit = xf_min(xf_min(tf[0], tf[1]), tf[2]);
+
+  xf_t zero = xf_zero(0);
+  xf_t enter_w = xrt_xmul(t_enter, xf_lt(zero, t_enter) ? XF_WIDEN_DOWN : XF_WIDEN_UP);
+  xf_t exit_w = xrt_xmul(t_exit, xf_lt(zero, t_exit) ? XF_WIDEN_UP : XF_WIDEN_DOWN);
+  int entered = xf_le(xf_max(enter_w, xrt_x(tmin)), xf_min(exit_w, xrt_x(t_best)));
+
+  if (self_check_error) {
+    if (xrt_xf_is_nan(enter_w) || xrt_xf_is_nan(exit_w)) {
+      fprintf(stderr, "model: NaN on the box path\n");
+      (*self_check_error)++;
+    }
+    if (!entered && slab64(c, lo, hi, tmin, t_best)) {
+      fprintf(stderr,
+              "model: float64 slab enters a box the model rejects: o=(%a %a %a) d=(%a %a %a) "
+              "lo=(%a %a %a) hi=(%a %a %a) tmin=%a tbest=%a\n",
+              c->origin[0], c->origin[1], c->origin[2], c->dir[0], c->dir[1], c->dir[2],
+              lo[0], lo[1], lo[2], hi[0], hi[1], hi[2], tmin, t_best);
+      (*self_check_error)++;
+    }
+  }
+  *t_enter_out = enter_w;
+  return entered;
+}
+
+/* TRIANGLE TEST */
+
+static float edge(float a, float b, float c, float d)
+{
+  float value = xrt_fsub(xrt_fmul(a, b), xrt_fmul(c, d));
+  if (value == 0.0f)
+    value = (float)((double)a * b - (double)c * d);
+  return value;
+}
+
+int xrt_tri_test(const xrt_consts_t *c, const float v0[3], const float v1[3],
+                 const float v2[3], uint32_t geom_flags, uint16_t ray_flags,
+                 uint8_t inst_flags, float tmin, float t_best, int has_hit,
+                 xrt_tri_result_t *result)
+{
+  float A[3], B[3], C[3];
+  for (int j = 0; j < 3; j++) {
+    A[j] = xrt_fsub(v0[j], c->origin[j]);
+    B[j] = xrt_fsub(v1[j], c->origin[j]);
+    C[j] = xrt_fsub(v2[j], c->origin[j]);
+  }
+  int kx = c->kx, ky = c->ky, kz = c->kz;
+  float Ax = xrt_fsub(A[kx], xrt_fmul(c->shear_x, A[kz]));
+  float Ay = xrt_fsub(A[ky], xrt_fmul(c->shear_y, A[kz]));
+  float Bx = xrt_fsub(B[kx], xrt_fmul(c->shear_x, B[kz]));
+  float By = xrt_fsub(B[ky], xrt_fmul(c->shear_y, B[kz]));
+  float Cx = xrt_fsub(C[kx], xrt_fmul(c->shear_x, C[kz]));
+  float Cy = xrt_fsub(C[ky], xrt_fmul(c->shear_y, C[kz]));
+
+  float U = edge(Cx, By, Cy, Bx);
+  float V = edge(Ax, Cy, Ay, Cx);
+  float W = edge(Bx, Ay, By, Ax);
+  if (isnan(U) || isnan(V) || isnan(W))
+    return 0;
+  if ((U < 0 || V < 0 || W < 0) && (U > 0 || V > 0 || W > 0))
+    return 0;
+  float det = xrt_fadd(xrt_fadd(U, V), W);
+  if (det == 0.0f || isnan(det))
+    return 0;
+
+  int front = det > 0;
+  if (inst_flags & XRT_IF_FLIP_FACING)
+    front = !front;
+  if (!(inst_flags & XRT_IF_DISABLE_CULL)) {
+    if ((ray_flags & XRT_RF_CULL_BACK) && !front)
+      return 0;
+    if ((ray_flags & XRT_RF_CULL_FRONT) && front)
+      return 0;
+  }
+  int opaque = geom_flags & 1;
+  if (inst_flags & XRT_IF_FORCE_OPAQUE)
+    opaque = 1;
+  else if (inst_flags & XRT_IF_FORCE_NON_OPAQUE)
+    opaque = 0;
+  if (ray_flags & XRT_RF_FORCE_OPAQUE)
+    opaque = 1;
+  else if (ray_flags & XRT_RF_FORCE_NON_OPAQUE)
+    opaque = 0;
+  if ((ray_flags & XRT_RF_CULL_OPAQUE) && opaque)
+    return 0;
+  if ((ray_flags & XRT_RF_CULL_NON_OPAQUE) && !opaque)
+    return 0;
+
+  xf_t Az = xrt_xmul(c->shear_z, xrt_x(A[kz]));
+  xf_t Bz = xrt_xmul(c->shear_z, xrt_x(B[kz]));
+  xf_t Cz = xrt_xmul(c->shear_z, xrt_x(C[kz]));
+  xf_t T = xrt_xadd(xrt_xadd(xrt_xmul(xrt_x(U), Az), xrt_xmul(xrt_x(V), Bz)),
+                    xrt_xmul(xrt_x(W), Cz));
+  xf_t q = xrt_rcpx(det);
+  float t = xrt_f(xrt_xmul(T, q));
+  float u = xrt_f(xrt_xmul(xrt_x(U), q));
+  float v = xrt_f(xrt_xmul(xrt_x(V), q));
+
+  if (isnan(t))
+    return 0;
+  if (!(fp_le(tmin, t) && (fp_lt(t, t_best) || (!has_hit && fp_le(t, t_best)))))
+    return 0;
+  result->t = t;
+  result->u = u;
+  result->v = v;
+  result->front_face = front;
+  result->opaque = opaque;
+  return 1;
+}
+
+/* INSTANCE TRANSFORM */
+
+int xrt_inst_transform(const float m[12], uint8_t inst_mask, const xrt_ray_t *ray,
+                       const float origin[3], const float dir[3], xrt_consts_t *object)
+{
+  if ((inst_mask & ray->mask) == 0)
+    return 1;
+  for (int i = 0; i < 12; i++)
+    if (!is_finite_f(m[i]))
+      return 2;
+
+  float m00 = m[0], m01 = m[1], m02 = m[2];
+  float m10 = m[4], m11 = m[5], m12 = m[6];
+  float m20 = m[8], m21 = m[9], m22 = m[10];
+  float c0 = xrt_fsub(xrt_fmul(m11, m22), xrt_fmul(m12, m21));
+  float c1 = xrt_fsub(xrt_fmul(m10, m22), xrt_fmul(m12, m20));
+  float c2 = xrt_fsub(xrt_fmul(m10, m21), xrt_fmul(m11, m20));
+  float det = xrt_fadd(xrt_fsub(xrt_fmul(m00, c0), xrt_fmul(m01, c1)), xrt_fmul(m02, c2));
+  float a00 = fabsf(m00), a01 = fabsf(m01), a02 = fabsf(m02);
+  float a10 = fabsf(m10), a11 = fabsf(m11), a12 = fabsf(m12);
+  float a20 = fabsf(m20), a21 = fabsf(m21), a22 = fabsf(m22);
+  float p0 = xrt_fmul(a00, xrt_fadd(xrt_fmul(a11, a22), xrt_fmul(a12, a21)));
+  float p1 = xrt_fmul(a01, xrt_fadd(xrt_fmul(a10, a22), xrt_fmul(a12, a20)));
+  float p2 = xrt_fmul(a02, xrt_fadd(xrt_fmul(a10, a21), xrt_fmul(a11, a20)));
+  float P = xrt_fadd(xrt_fadd(p0, p1), p2);
+  if (!is_finite_f(P) || !(P >= ldexpf(1.0f, -100)) ||
+      !(fabsf(det) > xrt_fmul(ldexpf(1.0f, -20), P)))
+    return 2;
+
+  float o[3], d[3];
+  for (int i = 0; i < 3; i++) {
+    const float *row = &m[4 * i];
+    o[i] = xrt_fadd(xrt_fadd(xrt_fadd(xrt_fmul(row[0], origin[0]), xrt_fmul(row[1], origin[1])),
+                             xrt_fmul(row[2], origin[2])),
+                    row[3]);
+    d[i] = xrt_fadd(xrt_fadd(xrt_fmul(row[0], dir[0]), xrt_fmul(row[1], dir[1])),
+                    xrt_fmul(row[2], dir[2]));
+  }
+  for (int i = 0; i < 3; i++)
+    if (!is_finite_f(o[i]) || !is_finite_f(d[i]))
+      return 2;
+  if (d[0] == 0.0f && d[1] == 0.0f && d[2] == 0.0f)
+    return 2;
+  xrt_consts(object, o, d);
+  return 0;
+}
+
+/* WALK */
+
+enum { PH_TAKE, PH_LEAF, PH_WAIT, PH_DONE };
+enum { ROLE_TLAS_ROOT, ROLE_BLAS_ROOT, ROLE_OTHER };
+
+static uint32_t rd32(const uint8_t *p)
+{
+  return (uint32_t)p[0] | ((uint32_t)p[1] << 8) | ((uint32_t)p[2] << 16) | ((uint32_t)p[3] << 24);
+}
+
+static float rdf(const uint8_t *p) { return xrt_f32(rd32(p)); }
+
+static void add_event(xrt_walk_t *w, int code, uint32_t info)
+{
+  if (w->num_events < XRT_MAX_EVENTS) {
+    w->events[w->num_events].code = code;
+    w->events[w->num_events].info = info;
+    w->num_events++;
+  }
+}
+
+static void finish(xrt_walk_t *w, int status, uint32_t info)
+{
+  memset(&w->final, 0, sizeof w->final);
+  w->final.kind = 0;
+  w->final.tag = w->ray.tag;
+  w->final.status = status;
+  if (status == XRT_HIT) {
+    w->final.hit = 1;
+    w->final.fields = w->hit;
+  }
+  if (status >= XRT_VISIT_LIMIT && status <= XRT_STACK_OVERFLOW)
+    add_event(w, status, info);
+  w->phase = PH_DONE;
+}
+
+static void finish_walk(xrt_walk_t *w) { finish(w, w->has_hit ? XRT_HIT : XRT_MISS, 0); }
+
+static const xrt_consts_t *current(const xrt_walk_t *w)
+{
+  return w->mode ? &w->object : &w->world;
+}
+
+static void set_instance_fields(const xrt_walk_t *w, xrt_hit_t *hit)
+{
+  hit->inst_valid = w->mode;
+  hit->inst_id = w->mode ? w->inst_id : 0;
+  hit->user_id = w->mode ? w->user_id : 0;
+}
+
+static void commit(xrt_walk_t *w, const xrt_hit_t *hit)
+{
+  w->has_hit = 1;
+  w->hit = *hit;
+  w->t_best = hit->t;
+}
+
+/* Returns 0 when the ray ended instead of getting the line. */
+static int visit(xrt_walk_t *w, int kind, uint32_t line, int reread)
+{
+  if (!reread || w->env->reread_is_visit) {
+    if (w->visits == w->env->visit_limit) {
+      finish(w, XRT_VISIT_LIMIT, 0);
+      return 0;
+    }
+    w->visits++;
+  }
+  if ((uint64_t)line >= w->env->window_lines) {
+    finish(w, XRT_WINDOW, line);
+    return 0;
+  }
+  if (w->on_visit)
+    w->on_visit(w->visit_context, kind, line, reread);
+  if (w->env->read_line(w->env->context, line, w->line_data)) {
+    finish(w, XRT_AXI_READ, line);
+    return 0;
+  }
+  if (reread)
+    w->rereads++;
+  else
+    w->visit_count[kind]++;
+  return 1;
+}
+
+static int effective_depth(const xrt_walk_t *w)
+{
+  return w->mode ? w->blas_base + (w->depth - w->boundary) : w->depth;
+}
+
+/* Taking a reference only records it, so a long walk never nests calls. */
+static void take(xrt_walk_t *w, uint32_t ref, int role)
+{
+  w->next_ref = ref;
+  w->next_role = role;
+  w->phase = PH_TAKE;
+}
+
+static void pop(xrt_walk_t *w)
+{
+  if (w->mode && w->depth == w->boundary) {
+    w->mode = 0;
+    if (w->cont_valid) {
+      w->cont_valid = 0;
+      take(w, w->cont, ROLE_OTHER);
+    } else {
+      finish_walk(w);
+    }
+    return;
+  }
+  if (!w->mode && w->depth == 0) {
+    finish_walk(w);
+    return;
+  }
+  w->depth--;
+  take(w, w->stack[w->depth], ROLE_OTHER);
+}
+
+static int skipped(const xrt_walk_t *w, uint32_t ref)
+{
+  int type = ref >> 30;
+  return (type == XRT_REF_TRI && (w->ray.flags & XRT_RF_SKIP_TRIANGLES)) ||
+         (type == XRT_REF_PROC && (w->ray.flags & XRT_RF_SKIP_PROCEDURAL));
+}
+
+static void candidate_procedural(xrt_walk_t *w, uint32_t ref)
+{
+  memset(&w->cand, 0, sizeof w->cand);
+  w->cand.t = w->t_best;
+  w->cand.prim_id = ref & 0x3FFFFFFF;
+  w->cand.prim_kind = 1;
+  set_instance_fields(w, &w->cand);
+  w->cand_kind = 1;
+  w->phase = PH_WAIT;
+}
+
+static void do_node(xrt_walk_t *w)
+{
+  float lo[4][3], hi[4][3];
+  uint32_t child[4];
+  for (int i = 0; i < 4; i++) {
+    for (int a = 0; a < 3; a++) {
+      lo[i][a] = rdf(&w->line_data[16 * a + 4 * i]);
+      hi[i][a] = rdf(&w->line_data[48 + 16 * a + 4 * i]);
+    }
+    child[i] = rd32(&w->line_data[96 + 4 * i]);
+  }
+
+  int order[4], count = 0;
+  double key[4];
+  for (int i = 0; i < 4; i++) {
+    xf_t t_enter;
+    w->box_tests++;
+    if (!xrt_box_test(current(w), lo[i], hi[i], w->ray.tmin, w->t_best, &t_enter,
+                      &w->self_check_errors))
+      continue;
+    double value = xrt_xf_to_double(t_enter);
+    int at = count;
+    while (at > 0 && key[at - 1] > value) {
+      key[at] = key[at - 1];
+      order[at] = order[at - 1];
+      at--;
+    }
+    key[at] = value;
+    order[at] = i;
+    count++;
+  }
+
+  uint32_t kept[4];
+  int num_kept = 0;
+  for (int j = 0; j < count; j++)
+    if (!skipped(w, child[order[j]]))
+      kept[num_kept++] = child[order[j]];
+  if (num_kept == 0) {
+    pop(w);
+    return;
+  }
+  if (effective_depth(w) + num_kept - 1 > w->env->stack_limit) {
+    finish(w, XRT_STACK_OVERFLOW, 0);
+    return;
+  }
+  for (int j = num_kept - 1; j >= 1; j--)
+    w->stack[w->depth++] = kept[j];
+  if (effective_depth(w) > w->max_depth)
+    w->max_depth = effective_depth(w);
+  take(w, kept[0], ROLE_OTHER);
+}
+
+static void do_instance(xrt_walk_t *w, uint32_t ref)
+{
+  const uint8_t *record = &w->line_data[(ref & 1) ? 64 : 0];
+  float m[12];
+  for (int i = 0; i < 12; i++)
+    m[i] = rdf(&record[4 * i]);
+  uint32_t blas_root = rd32(&record[48]);
+  uint8_t mask = record[52];
+  uint8_t flags = record[53];
+  uint32_t user_id = record[56] | (record[57] << 8) | (record[58] << 16);
+  uint32_t inst_id = ref & 0x3FFFFFFF;
+
+  int result = xrt_inst_transform(m, mask, &w->ray, w->ray.origin, w->ray.dir, &w->object);
+  if (result == 2)
+    add_event(w, XRT_BAD_MATRIX, inst_id);
+  if (result != 0) {
+    pop(w);
+    return;
+  }
+
+  w->mode = 1;
+  w->cont_valid = 0;
+  if (w->depth > 0) {
+    w->depth--;
+    w->cont = w->stack[w->depth];
+    w->cont_valid = 1;
+  }
+  w->boundary = w->depth;
+  w->blas_base = (w->depth + 7) & ~7;
+  w->inst_id = inst_id;
+  w->user_id = user_id;
+  w->inst_flags = flags;
+  take(w, blas_root, ROLE_BLAS_ROOT);
+}
+
+static void do_take(xrt_walk_t *w)
+{
+  uint32_t ref = w->next_ref;
+  int role = w->next_role;
+  int type = ref >> 30;
+  if (skipped(w, ref)) {
+    if (role == ROLE_TLAS_ROOT) {
+      finish(w, XRT_MISS, 0);
+      return;
+    }
+    if (role == ROLE_BLAS_ROOT) {
+      pop(w);
+      return;
+    }
+    fprintf(stderr, "model: a filtered reference reached take\n");
+    w->self_check_errors++;
+    pop(w);
+    return;
+  }
+  if (type == XRT_REF_INST && w->mode) {
+    finish(w, XRT_NESTED_INSTANCE, 0);
+    return;
+  }
+  switch (type) {
+  case XRT_REF_PROC:
+    candidate_procedural(w, ref);
+    return;
+  case XRT_REF_NODE:
+    if (visit(w, XRT_VISIT_BOX, ref & 0x3FFFFFFF, 0))
+      do_node(w);
+    return;
+  case XRT_REF_TRI:
+    w->leaf_ref = ref;
+    w->leaf_line = 0;
+    w->leaf_next_tri = 0;
+    w->phase = PH_LEAF;
+    return;
+  default:
+    if (visit(w, XRT_VISIT_XFORM, (ref & 0x3FFFFFFF) >> 1, 0))
+      do_instance(w, ref);
+    return;
+  }
+}
+
+/* One line of the current triangle leaf, from leaf_next_tri on. */
+static void do_leaf_line(xrt_walk_t *w)
+{
+  int count = ((w->leaf_ref >> 28) & 3) + 1;
+  int lines = (count + 1) / 2;
+  uint32_t line = (w->leaf_ref & 0x0FFFFFFF) + w->leaf_line;
+  int first = w->leaf_next_tri;
+
+  if (first < 2 && 2 * w->leaf_line + first < count) {
+    if (!visit(w, XRT_VISIT_TRI, line, first != 0))
+      return;
+    const xrt_consts_t *c = current(w);
+    uint8_t inst_flags = w->mode ? w->inst_flags : 0;
+    for (int i = first; i < 2; i++) {
+      if (2 * w->leaf_line + i >= count)
+        break;
+      const uint8_t *tri = &w->line_data[64 * i];
+      float v0[3], v1[3], v2[3];
+      for (int a = 0; a < 3; a++) {
+        v0[a] = rdf(&tri[4 * a]);
+        v1[a] = rdf(&tri[12 + 4 * a]);
+        v2[a] = rdf(&tri[24 + 4 * a]);
+      }
+      uint32_t prim_id = rd32(&tri[36]);
+      uint32_t geom = rd32(&tri[40]);
+      xrt_tri_result_t r;
+      if (!xrt_tri_test(c, v0, v1, v2, geom, w->ray.flags, inst_flags, w->ray.tmin,
+                        w->t_best, w->has_hit, &r))
+        continue;
+      xrt_hit_t hit;
+      memset(&hit, 0, sizeof hit);
+      hit.t = r.t;
+      hit.u = r.u;
+      hit.v = r.v;
+      hit.prim_id = prim_id;
+      hit.front_face = r.front_face;
+      set_instance_fields(w, &hit);
+      if (r.opaque) {
+        commit(w, &hit);
+        if (w->ray.flags & XRT_RF_TERMINATE_ON_FIRST_HIT) {
+          finish(w, XRT_HIT, 0);
+          return;
+        }
+        continue;
+      }
+      w->cand = hit;
+      w->cand_kind = 0;
+      w->leaf_next_tri = i + 1;
+      w->phase = PH_WAIT;
+      return;
+    }
+  }
+
+  w->leaf_line++;
+  w->leaf_next_tri = 0;
+  if (w->leaf_line == lines)
+    pop(w);
+}
+
+void xrt_walk_start(xrt_walk_t *w, const xrt_env_t *env, const xrt_ray_t *ray)
+{
+  xrt_visit_fn on_visit = w->on_visit;
+  void *visit_context = w->visit_context;
+  memset(w, 0, sizeof *w);
+  w->on_visit = on_visit;
+  w->visit_context = visit_context;
+  w->env = env;
+  w->ray = *ray;
+  w->t_best = ray->tmax;
+
+  int status = xrt_intake_status(ray);
+  if (status) {
+    finish(w, status, 0);
+    add_event(w, status, 0);
+    return;
+  }
+  xrt_consts(&w->world, ray->origin, ray->dir);
+  take(w, ray->tlas_root, ROLE_TLAS_ROOT);
+}
+
+int xrt_walk_run(xrt_walk_t *w, xrt_resp_t *out)
+{
+  for (;;) {
+    switch (w->phase) {
+    case PH_TAKE:
+      do_take(w);
+      break;
+    case PH_LEAF:
+      do_leaf_line(w);
+      break;
+    case PH_WAIT:
+      memset(out, 0, sizeof *out);
+      out->kind = 1;
+      out->tag = w->ray.tag;
+      out->status = XRT_HIT;
+      out->hit = 1;
+      out->fields = w->cand;
+      if (w->cand_kind == 0)
+        out->line = (w->leaf_ref & 0x0FFFFFFF) + w->leaf_line;
+      w->cand_count++;
+      return 1;
+    case PH_DONE:
+      *out = w->final;
+      return 0;
+    default:
+      fprintf(stderr, "model: walk in an unknown phase\n");
+      abort();
+    }
+  }
+}
+
+void xrt_walk_resume(xrt_walk_t *w, int cmd, float t)
+{
+  if (cmd == 3)
+    cmd = XRT_CMD_IGNORE;
+  xrt_hit_t hit = w->cand;
+  int valid = 1;
+  if (w->cand_kind == 1) {
+    hit.t = t;
+    valid = fp_le(w->ray.tmin, t) && (fp_lt(t, w->t_best) || (!w->has_hit && fp_le(t, w->t_best)));
+  }
+  if (cmd != XRT_CMD_IGNORE && valid) {
+    commit(w, &hit);
+    if (cmd == XRT_CMD_ACCEPT && (w->ray.flags & XRT_RF_TERMINATE_ON_FIRST_HIT)) {
+      finish(w, XRT_HIT, 0);
+      return;
+    }
+  }
+  if (cmd == XRT_CMD_END) {
+    finish_walk(w);
+    return;
+  }
+  if (w->cand_kind == 1) {
+    pop(w);
+  } else {
+    w->phase = PH_LEAF;
+  }
+}
+
+/* SHADER POLICY */
+
+static uint64_t mix64(uint64_t x)
+{
+  x += 0x9E3779B97F4A7C15ull;
+  x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ull;
+  x = (x ^ (x >> 27)) * 0x94D049BB133111EBull;
+  return x ^ (x >> 31);
+}
+
+void xrt_policy(uint32_t seed, uint16_t tag, int cand_index, int kind, uint32_t prim_id,
+                float cand_t, int *cmd, float *t)
+{
+  uint64_t h = mix64(((uint64_t)seed << 32) ^ ((uint64_t)tag << 12) ^ (uint64_t)cand_index ^
+                     ((uint64_t)prim_id << 40));
+  int pick = (int)(h % 100);
+  if (pick < 55)
+    *cmd = XRT_CMD_ACCEPT;
+  else if (pick < 82)
+    *cmd = XRT_CMD_IGNORE;
+  else if (pick < 94)
+    *cmd = XRT_CMD_END;
+  else
+    *cmd = 3;
+
+  *t = 0.0f;
+  if (kind == 1) {
+    /* Procedural distances land on both sides of the current closest hit, so
+       some accepts are refused. */
+    float scale = (float)((h >> 20) % 1200) / 1000.0f;
+    if (isinf(cand_t) || isnan(cand_t))
+      *t = 0.5f + (float)((h >> 40) % 4000) / 100.0f;
+    else
+      *t = xrt_fmul(cand_t, scale);
+  }
+}
+
+int xrt_walk_ray(xrt_walk_t *w, const xrt_env_t *env, const xrt_ray_t *ray, uint32_t seed,
+                 xrt_resp_t *cands, int max_cands, xrt_resp_t *final)
+{
+  int count = 0;
+  xrt_resp_t resp;
+  xrt_walk_start(w, env, ray);
+  while (xrt_walk_run(w, &resp)) {
+    if (count < max_cands)
+      cands[count] = resp;
+    int cmd;
+    float t;
+    xrt_policy(seed, ray->tag, count, resp.fields.prim_kind, resp.fields.prim_id, resp.fields.t,
+               &cmd, &t);
+    count++;
+    xrt_walk_resume(w, cmd, t);
+  }
+  *final = resp;
+  return count;
+}
+
+const char *xrt_status_name(int code)
+{
+  static const char *names[16] = {
+      "HIT", "MISS", "BAD_ORIGIN", "BAD_DIRECTION", "ZERO_DIRECTION", "BAD_INTERVAL",
+      "BAD_FLAGS", "MASK_ZERO", "VISIT_LIMIT", "WINDOW", "NESTED_INSTANCE", "AXI_READ",
+      "AXI_WRITE", "STACK_OVERFLOW", "BAD_MATRIX", "BAD_RESUME"};
+  return (code >= 0 && code < 16) ? names[code] : "?";
+}

@@ -1,0 +1,243 @@
+#ifndef XRT_REF_H
+#define XRT_REF_H
+
+#include <stdint.h>
+#include <stddef.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* FORMATS */
+
+typedef uint64_t xf_t;  /* sign 33, exponent 32:23 (bias 511), fraction 22:0 */
+
+#define XF_QNAN    ((xf_t)0x1FFC00000ull)
+#define XF_POS_INF ((xf_t)0x1FF800000ull)
+#define XF_NEG_INF ((xf_t)0x3FF800000ull)
+#define FP32_QNAN  0x7FC00000u
+
+float    xrt_f32(uint32_t bits);
+uint32_t xrt_bits(float value);
+
+/* FP32 operations, canonical NaN */
+float xrt_fadd(float a, float b);
+float xrt_fsub(float a, float b);
+float xrt_fmul(float a, float b);
+
+/* XF operations */
+xf_t   xrt_x(float a);
+float  xrt_f(xf_t a);
+xf_t   xrt_xadd(xf_t a, xf_t b);
+xf_t   xrt_xsub(xf_t a, xf_t b);
+xf_t   xrt_xmul(xf_t a, xf_t b);
+xf_t   xrt_rcpx(float a);
+double xrt_xf_to_double(xf_t a);  /* exact, every XF value fits a double */
+int    xrt_xf_is_nan(xf_t a);
+int    xrt_xf_is_inf(xf_t a);
+int    xrt_xf_is_zero(xf_t a);
+
+/* CODES */
+
+enum {
+  XRT_HIT = 0, XRT_MISS, XRT_BAD_ORIGIN, XRT_BAD_DIRECTION, XRT_ZERO_DIRECTION,
+  XRT_BAD_INTERVAL, XRT_BAD_FLAGS, XRT_MASK_ZERO, XRT_VISIT_LIMIT, XRT_WINDOW,
+  XRT_NESTED_INSTANCE, XRT_AXI_READ, XRT_AXI_WRITE, XRT_STACK_OVERFLOW,
+  XRT_BAD_MATRIX, XRT_BAD_RESUME
+};
+
+enum {
+  XRT_RF_FORCE_OPAQUE = 1u << 0,
+  XRT_RF_FORCE_NON_OPAQUE = 1u << 1,
+  XRT_RF_TERMINATE_ON_FIRST_HIT = 1u << 2,
+  XRT_RF_CULL_BACK = 1u << 3,
+  XRT_RF_CULL_FRONT = 1u << 4,
+  XRT_RF_CULL_OPAQUE = 1u << 5,
+  XRT_RF_CULL_NON_OPAQUE = 1u << 6,
+  XRT_RF_SKIP_TRIANGLES = 1u << 7,
+  XRT_RF_SKIP_PROCEDURAL = 1u << 8
+};
+
+enum {
+  XRT_IF_FORCE_OPAQUE = 1u << 0,
+  XRT_IF_FORCE_NON_OPAQUE = 1u << 1,
+  XRT_IF_DISABLE_CULL = 1u << 2,
+  XRT_IF_FLIP_FACING = 1u << 3
+};
+
+enum { XRT_REF_NODE = 0, XRT_REF_TRI = 1, XRT_REF_PROC = 2, XRT_REF_INST = 3 };
+enum { XRT_CMD_ACCEPT = 0, XRT_CMD_IGNORE = 1, XRT_CMD_END = 2 };
+enum { XRT_VISIT_BOX = 0, XRT_VISIT_TRI = 1, XRT_VISIT_XFORM = 2 };
+
+#define XRT_STACK_SPEC 256
+#define XRT_STACK_RING 16
+
+/* PAYLOADS */
+
+typedef struct {
+  float origin[3];
+  float dir[3];
+  float tmin;
+  float tmax;
+  uint16_t flags;
+  uint8_t mask;
+  uint32_t tlas_root;
+  uint16_t tag;
+} xrt_ray_t;
+
+typedef struct {
+  float t, u, v;
+  uint32_t prim_id;
+  int prim_kind;   /* 1 procedural */
+  int front_face;
+  int inst_valid;
+  uint32_t inst_id;  /* 30 bits */
+  uint32_t user_id;  /* 24 bits */
+} xrt_hit_t;
+
+/* Response as seen at the port, handle excluded */
+typedef struct {
+  int kind;  /* 0 final, 1 candidate */
+  uint16_t tag;
+  int status;
+  int hit;
+  xrt_hit_t fields;
+  uint32_t line;  /* model only: the line of a triangle candidate */
+} xrt_resp_t;
+
+/* Per-ray constants */
+typedef struct {
+  float origin[3];
+  float dir[3];
+  xf_t rcp[3];
+  int kx, ky, kz;
+  float shear_x, shear_y;
+  xf_t shear_z;
+} xrt_consts_t;
+
+/* MEMORY */
+
+/* Line reader: copies the window-relative line into data and returns 0, or
+   returns 1 for an AXI error response on that line. */
+typedef int (*xrt_line_fn)(void *context, uint32_t line, uint8_t data[128]);
+
+typedef struct {
+  xrt_line_fn read_line;
+  void *context;
+  uint64_t window_lines;
+  uint32_t visit_limit;
+  int stack_limit;          /* XRT_STACK_SPEC unless the ring-only option is built */
+  int reread_is_visit;      /* re-read of a line after a triangle resume counts as a visit */
+} xrt_env_t;
+
+/* WALK */
+
+typedef struct {
+  int code;
+  uint32_t info;
+} xrt_event_t;
+
+#define XRT_MAX_EVENTS 64
+#define XRT_MAX_STACK 512
+
+typedef void (*xrt_visit_fn)(void *context, int kind, uint32_t line, int reread);
+
+typedef struct {
+  const xrt_env_t *env;
+  xrt_ray_t ray;
+  xrt_consts_t world;
+  xrt_consts_t object;
+
+  int phase;
+  uint32_t next_ref;
+  int next_role;
+  int mode;  /* 0 TLAS, 1 BLAS */
+  uint32_t stack[XRT_MAX_STACK];
+  int depth;
+  int boundary;
+  int blas_base;
+  int cont_valid;
+  uint32_t cont;
+  uint32_t visits;
+
+  int has_hit;
+  xrt_hit_t hit;
+  float t_best;
+
+  uint32_t inst_id;
+  uint32_t user_id;
+  uint8_t inst_flags;
+
+  /* triangle leaf in progress */
+  uint32_t leaf_ref;
+  int leaf_line;
+  int leaf_next_tri;  /* next slot of the current line to test */
+  uint8_t line_data[128];
+
+  /* candidate in flight */
+  int cand_kind;  /* 0 triangle, 1 procedural */
+  xrt_hit_t cand;
+  int cand_count;
+
+  xrt_resp_t final;
+  xrt_event_t events[XRT_MAX_EVENTS];
+  int num_events;
+
+  /* counts */
+  uint32_t visit_count[3];
+  uint32_t rereads;
+  uint32_t box_tests;
+  int max_depth;
+  int self_check_errors;
+
+  xrt_visit_fn on_visit;
+  void *visit_context;
+} xrt_walk_t;
+
+void xrt_consts(xrt_consts_t *c, const float origin[3], const float dir[3]);
+int  xrt_intake_status(const xrt_ray_t *ray);  /* 0 when good, else a code 2 to 7 */
+int  xrt_flags_bad(uint16_t flags);
+
+/* Box test of one child, also checked against a float64 slab test.
+   Returns 1 when entered and the widened entry distance in *t_enter. */
+int xrt_box_test(const xrt_consts_t *c, const float lo[3], const float hi[3],
+                 float tmin, float t_best, xf_t *t_enter, int *self_check_error);
+
+/* Triangle test up to the hit decision. Returns 1 on a hit. */
+typedef struct {
+  float t, u, v;
+  int front_face;
+  int opaque;
+} xrt_tri_result_t;
+
+int xrt_tri_test(const xrt_consts_t *c, const float v0[3], const float v1[3],
+                 const float v2[3], uint32_t geom_flags, uint16_t ray_flags,
+                 uint8_t inst_flags, float tmin, float t_best, int has_hit,
+                 xrt_tri_result_t *result);
+
+/* Instance transform: 0 enter, 1 masked out, 2 bad */
+int xrt_inst_transform(const float matrix[12], uint8_t inst_mask, const xrt_ray_t *ray,
+                       const float origin[3], const float dir[3], xrt_consts_t *object);
+
+void xrt_walk_start(xrt_walk_t *w, const xrt_env_t *env, const xrt_ray_t *ray);
+/* Runs to the next candidate (returns 1) or the final response (returns 0).
+   The response is written to out. */
+int  xrt_walk_run(xrt_walk_t *w, xrt_resp_t *out);
+void xrt_walk_resume(xrt_walk_t *w, int cmd, float t);
+
+/* Shader policy shared by the model and the testbench */
+void xrt_policy(uint32_t seed, uint16_t tag, int cand_index, int kind, uint32_t prim_id,
+                float cand_t, int *cmd, float *t);
+
+/* Whole ray under the policy: candidates into cands (up to max_cands), final into
+   final. Returns the number of candidates. */
+int xrt_walk_ray(xrt_walk_t *w, const xrt_env_t *env, const xrt_ray_t *ray, uint32_t seed,
+                 xrt_resp_t *cands, int max_cands, xrt_resp_t *final);
+
+const char *xrt_status_name(int code);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,220 @@
+#include "xrt_scene.h"
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+static int failures;
+
+#define CHECK(cond, ...)                 \
+  do {                                   \
+    if (!(cond)) {                       \
+      fprintf(stderr, "FAIL: " __VA_ARGS__); \
+      fprintf(stderr, "\n");             \
+      failures++;                        \
+    }                                    \
+  } while (0)
+
+/* ARITHMETIC */
+
+static float random_normal(uint64_t *rng, int lo_exp, int hi_exp)
+{
+  uint32_t exp = (uint32_t)(lo_exp + (int)(xrt_rand(rng) % (uint32_t)(hi_exp - lo_exp + 1)));
+  return xrt_f32(((xrt_rand(rng) & 1u) << 31) | (exp << 23) | (xrt_rand(rng) & 0x7FFFFF));
+}
+
+/* XF and FP32 share the 24-bit significand, so inside the FP32 normal range
+   every XF result converted back must equal the C float result. */
+static void test_against_float(void)
+{
+  uint64_t rng = 99;
+  for (int i = 0; i < 2000000; i++) {
+    float a = random_normal(&rng, 70, 180), b = random_normal(&rng, 70, 180);
+    if (i % 4 == 0)
+      b = xrt_f32(xrt_bits(a) ^ (xrt_rand(&rng) & 0x8000000F));
+    float product = a * b, sum = a + b, difference = a - b;
+    if (fabsf(product) >= 0x1p-126f && !isinf(product))
+      CHECK(xrt_bits(xrt_f(xrt_xmul(xrt_x(a), xrt_x(b)))) == xrt_bits(product),
+            "xmul %a %a", a, b);
+    if ((fabsf(sum) >= 0x1p-126f && !isinf(sum)) || sum == 0)
+      CHECK(xrt_bits(xrt_f(xrt_xadd(xrt_x(a), xrt_x(b)))) == xrt_bits(sum), "xadd %a %a", a, b);
+    if ((fabsf(difference) >= 0x1p-126f && !isinf(difference)) || difference == 0)
+      CHECK(xrt_bits(xrt_f(xrt_xsub(xrt_x(a), xrt_x(b)))) == xrt_bits(difference),
+            "xsub %a %a", a, b);
+    float reciprocal = 1.0f / a;
+    if (fabsf(reciprocal) >= 0x1p-126f && !isinf(reciprocal))
+      CHECK(xrt_bits(xrt_f(xrt_rcpx(a))) == xrt_bits(reciprocal), "rcpx %a", a);
+  }
+}
+
+static void test_directed(void)
+{
+  /* exact conversion of subnormals */
+  float tiny = xrt_f32(1);
+  CHECK(xrt_xf_to_double(xrt_x(tiny)) == ldexp(1, -149), "X(2^-149)");
+  CHECK(xrt_f(xrt_x(tiny)) == tiny, "F(X(2^-149))");
+  CHECK(xrt_xf_to_double(xrt_x(xrt_f32(0x007FFFFF))) == ldexp(0x7FFFFF, -149), "X(max sub)");
+
+  /* reciprocal of a tiny direction stays finite in XF */
+  xf_t r = xrt_rcpx(0x1p-130f);
+  CHECK(xrt_xf_to_double(r) == 0x1p130, "rcpx(2^-130)");
+  CHECK(isinf(1.0f / 0x1p-130f), "FP32 reciprocal overflows");
+  CHECK(xrt_xf_to_double(xrt_rcpx(3.0f)) == (double)(1.0f / 3.0f), "rcpx(3)");
+  CHECK(xrt_xf_is_inf(xrt_rcpx(-0.0f)) && xrt_xf_to_double(xrt_rcpx(-0.0f)) < 0, "rcpx(-0)");
+  CHECK(xrt_xf_is_zero(xrt_rcpx(INFINITY)), "rcpx(inf)");
+
+  /* overflow at 2^512, flush below 2^-510 */
+  xf_t big = xrt_xmul(xrt_x(0x1p127f), xrt_x(0x1p127f));
+  CHECK(xrt_xf_to_double(big) == 0x1p254, "2^254");
+  xf_t huge = xrt_xmul(big, big);
+  CHECK(xrt_xf_to_double(huge) == 0x1p508, "2^508");
+  CHECK(xrt_xf_is_inf(xrt_xmul(huge, xrt_x(16.0f))), "2^512 is inf");
+  CHECK(!xrt_xf_is_inf(xrt_xmul(huge, xrt_x(15.0f))), "15 x 2^508 finite");
+  xf_t small = xrt_xmul(xrt_x(0x1p-126f), xrt_x(0x1p-127f));
+  xf_t smaller = xrt_xmul(small, small);
+  CHECK(xrt_xf_to_double(smaller) == 0x1p-506, "2^-506");
+  CHECK(xrt_xf_to_double(xrt_xmul(smaller, xrt_x(0x1p-4f))) == 0x1p-510, "2^-510 kept");
+  CHECK(xrt_xf_is_zero(xrt_xmul(smaller, xrt_x(0x1p-5f))), "2^-511 flushed");
+  xf_t flushed = xrt_xmul(smaller, xrt_x(-0x1p-5f));
+  CHECK(xrt_xf_is_zero(flushed) && (flushed >> 33), "flush keeps the sign");
+  CHECK(xrt_f(xrt_xmul(smaller, xrt_x(1.0f))) == 0.0f, "F of a tiny XF is zero");
+
+  /* additions with far apart exponents */
+  xf_t one = xrt_x(1.0f);
+  xf_t tiny_xf = xrt_xmul(smaller, one);
+  CHECK(xrt_xadd(one, tiny_xf) == one, "1 + tiny");
+  CHECK(xrt_xf_to_double(xrt_xsub(one, tiny_xf)) == 1.0, "1 - tiny rounds to 1");
+  CHECK(xrt_xsub(one, one) == 0, "1 - 1 is +0");
+  CHECK(xrt_xadd(xrt_x(-0.0f), xrt_x(-0.0f)) == ((xf_t)1 << 33), "-0 + -0");
+  /* ties to even in the extended format */
+  xf_t odd = xrt_x(1.0f + 0x1p-23f);
+  xf_t half_ulp = xrt_x(0x1p-24f);
+  CHECK(xrt_xf_to_double(xrt_xadd(odd, half_ulp)) == 1.0 + 0x1p-22, "tie to even up");
+  CHECK(xrt_xf_to_double(xrt_xadd(one, half_ulp)) == 1.0, "tie to even down");
+
+  /* box: zero direction with the origin on the slab plane counts as inside */
+  xrt_consts_t c;
+  float o[3] = {1.0f, 2.0f, -5.0f}, d[3] = {0.0f, -0.0f, 1.0f};
+  xrt_consts(&c, o, d);
+  float lo[3] = {1.0f, 0.0f, 0.0f}, hi[3] = {3.0f, 2.0f, 1.0f};
+  xf_t t_enter;
+  int errors = 0;
+  CHECK(xrt_box_test(&c, lo, hi, 0.0f, INFINITY, &t_enter, &errors), "origin on lo plane");
+  float lo2[3] = {1.0f + 0x1p-23f, 0.0f, 0.0f};
+  CHECK(!xrt_box_test(&c, lo2, hi, 0.0f, INFINITY, &t_enter, &errors), "origin outside");
+  float empty_lo[3] = {INFINITY, INFINITY, INFINITY}, empty_hi[3] = {-INFINITY, -INFINITY, -INFINITY};
+  CHECK(!xrt_box_test(&c, empty_lo, empty_hi, 0.0f, INFINITY, &t_enter, &errors), "empty child");
+  float nan_lo[3] = {0.0f, NAN, 0.0f};
+  CHECK(!xrt_box_test(&c, nan_lo, hi, 0.0f, INFINITY, &t_enter, &errors), "NaN box");
+  CHECK(errors == 0, "float64 self-check in directed boxes");
+
+  /* box: tiny direction component, huge coordinate differences */
+  float o3[3] = {-3e38f, 0.0f, 0.0f}, d3[3] = {1.0f, 0x1p-140f, 0x1p-149f};
+  xrt_consts(&c, o3, d3);
+  float lo3[3] = {2e38f, -1.0f, -1.0f}, hi3[3] = {3e38f, 1.0f, 1.0f};
+  CHECK(xrt_box_test(&c, lo3, hi3, 0.0f, INFINITY, &t_enter, &errors), "huge differences");
+  CHECK(errors == 0, "float64 self-check with extreme values");
+
+  /* triangle: hit in the middle, facing, zero edge on a shared edge */
+  float v0[3] = {-1, -1, 2}, v1[3] = {1, -1, 2}, v2[3] = {0, 1, 2};
+  float o4[3] = {0, 0, 0}, d4[3] = {0, 0, 1};
+  xrt_consts(&c, o4, d4);
+  xrt_tri_result_t result;
+  CHECK(xrt_tri_test(&c, v0, v1, v2, 1, 0, 0, 0.0f, INFINITY, 0, &result) && result.t == 2.0f,
+        "centre hit t=2");
+  int front = result.front_face;
+  CHECK(xrt_tri_test(&c, v0, v2, v1, 1, 0, 0, 0.0f, INFINITY, 0, &result) &&
+            result.front_face != front, "winding flips facing");
+  float e0[3] = {0, 0, 2}, e1[3] = {1, 0, 2}, e2[3] = {0, 1, 2}, e3[3] = {0, -1, 2};
+  int first = xrt_tri_test(&c, e0, e1, e2, 1, 0, 0, 0.0f, INFINITY, 0, &result);
+  int second = xrt_tri_test(&c, e0, e3, e1, 1, 0, 0, 0.0f, INFINITY, 0, &result);
+  CHECK(first || second, "ray through a shared vertex hits one of the triangles");
+
+  /* instance matrix check */
+  float identity[12] = {1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0};
+  xrt_ray_t ray = {{0, 0, 0}, {0, 0, 1}, 0, INFINITY, 0, 0xFF, 0, 0};
+  CHECK(xrt_inst_transform(identity, 1, &ray, ray.origin, ray.dir, &c) == 0, "identity");
+  float singular[12] = {1, 2, 3, 0, 2, 4, 6, 0, 0, 0, 1, 0};
+  CHECK(xrt_inst_transform(singular, 1, &ray, ray.origin, ray.dir, &c) == 2, "singular");
+  float tiny_m[12] = {0x1p-40f, 0, 0, 0, 0, 0x1p-40f, 0, 0, 0, 0, 0x1p-40f, 0};
+  CHECK(xrt_inst_transform(tiny_m, 1, &ray, ray.origin, ray.dir, &c) == 2, "P below 2^-100");
+  float nan_m[12] = {1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, NAN};
+  CHECK(xrt_inst_transform(nan_m, 1, &ray, ray.origin, ray.dir, &c) == 2, "NaN element");
+  CHECK(xrt_inst_transform(identity, 0, &ray, ray.origin, ray.dir, &c) == 1, "masked out");
+
+  /* intake screening order */
+  xrt_ray_t bad = ray;
+  bad.origin[0] = NAN;
+  bad.mask = 0;
+  CHECK(xrt_intake_status(&bad) == XRT_BAD_ORIGIN, "origin before mask");
+  bad = ray;
+  bad.dir[0] = bad.dir[1] = bad.dir[2] = -0.0f;
+  bad.tmin = -1;
+  CHECK(xrt_intake_status(&bad) == XRT_ZERO_DIRECTION, "zero direction before interval");
+  bad = ray;
+  bad.tmin = -0.0f;
+  CHECK(xrt_intake_status(&bad) == 0, "tmin -0 is good");
+  bad.flags = XRT_RF_SKIP_TRIANGLES | XRT_RF_CULL_FRONT;
+  CHECK(xrt_intake_status(&bad) == XRT_BAD_FLAGS, "skip triangles with cull");
+}
+
+/* CASES */
+
+static void expect_counts(const xrt_cfg_t *cfg, const char *name, const long *counts)
+{
+  for (int code = 0; code < 16; code++) {
+    char key[64];
+    snprintf(key, sizeof key, "expect_min_%s", xrt_status_name(code));
+    double minimum = xrt_cfg_num(cfg, key, -1);
+    if (minimum >= 0)
+      CHECK(counts[code] >= minimum, "%s: %ld rays with %s, at least %.0f expected", name,
+            counts[code], xrt_status_name(code), minimum);
+  }
+}
+
+static void run_case(const char *path)
+{
+  xrt_cfg_t cfg;
+  if (xrt_cfg_load(&cfg, path)) {
+    fprintf(stderr, "FAIL: cannot read %s\n", path);
+    failures++;
+    return;
+  }
+  xrt_scene_t scene;
+  xrt_rayset_t rays;
+  xrt_env_t env;
+  xrt_scene_build(&scene, &cfg);
+  xrt_rays_build(&rays, &scene, &cfg);
+  xrt_scene_env(&env, &scene, &cfg);
+  xrt_stats_t stats = {0};
+  int require_hit = !strcmp(xrt_cfg_str(&cfg, "ray_kind", ""), "watertight");
+  int errors = xrt_check_rays(&env, &scene, &rays, (uint32_t)xrt_cfg_num(&cfg, "seed", 1),
+                              require_hit, 0, &stats);
+  printf("%-24s lines %6llu  tris %6d  rays %5d :", path,
+         (unsigned long long)(scene.scene_bytes / 128), scene.num_triangles, rays.count);
+  for (int code = 0; code < 16; code++)
+    if (stats.status[code])
+      printf(" %s=%ld", xrt_status_name(code), stats.status[code]);
+  printf(" | cands %ld visits %ld brute %ld depth %d", stats.candidates, stats.visits,
+         stats.brute_checked, stats.max_depth);
+  printf("%s\n", errors ? "  SELF-CHECK ERRORS" : "");
+  if (errors) {
+    fprintf(stderr, "FAIL: %s: %d self-check errors\n", path, errors);
+    failures++;
+  }
+  expect_counts(&cfg, path, stats.status);
+  free(rays.rays);
+  xrt_scene_free(&scene);
+}
+
+int main(int argc, char **argv)
+{
+  test_directed();
+  test_against_float();
+  printf("arithmetic: %s\n", failures ? "FAILED" : "ok");
+  for (int i = 1; i < argc; i++)
+    run_case(argv[i]);
+  printf("%s\n", failures ? "reference model self-test FAILED" : "reference model self-test passed");
+  return failures ? 1 : 0;
+}

@@ -1,0 +1,1275 @@
+#include "xrt_scene.h"
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* CASE FILE */
+
+int xrt_cfg_load(xrt_cfg_t *cfg, const char *path)
+{
+  memset(cfg, 0, sizeof *cfg);
+  FILE *file = fopen(path, "r");
+  if (!file)
+    return -1;
+  char line[256];
+  int line_number = 0, errors = 0;
+  while (fgets(line, sizeof line, file)) {
+    line_number++;
+    char *hash = strchr(line, '#');
+    if (hash)
+      *hash = 0;
+    char *start = line;
+    while (*start == ' ' || *start == '\t')
+      start++;
+    size_t length = strlen(start);
+    while (length && (start[length - 1] == '\n' || start[length - 1] == '\r' ||
+                      start[length - 1] == ' ' || start[length - 1] == '\t'))
+      start[--length] = 0;
+    if (!length)
+      continue;
+    char *equals = strchr(start, '=');
+    if (!equals || cfg->count == XRT_CFG_MAX) {
+      fprintf(stderr, "%s:%d: cannot parse '%s'\n", path, line_number, start);
+      errors++;
+      continue;
+    }
+    *equals = 0;
+    char *key_end = equals;
+    while (key_end > start && (key_end[-1] == ' ' || key_end[-1] == '\t'))
+      *--key_end = 0;
+    char *value = equals + 1;
+    while (*value == ' ' || *value == '\t')
+      value++;
+    snprintf(cfg->key[cfg->count], sizeof cfg->key[0], "%s", start);
+    snprintf(cfg->value[cfg->count], sizeof cfg->value[0], "%s", value);
+    cfg->count++;
+  }
+  fclose(file);
+  return errors ? -1 : 0;
+}
+
+const char *xrt_cfg_str(const xrt_cfg_t *cfg, const char *key, const char *fallback)
+{
+  for (int i = cfg->count - 1; i >= 0; i--)
+    if (!strcmp(cfg->key[i], key))
+      return cfg->value[i];
+  return fallback;
+}
+
+double xrt_cfg_num(const xrt_cfg_t *cfg, const char *key, double fallback)
+{
+  const char *text = xrt_cfg_str(cfg, key, NULL);
+  if (!text)
+    return fallback;
+  char *end;
+  double value = (text[0] == '0' && (text[1] == 'x' || text[1] == 'X'))
+                     ? (double)strtoull(text, &end, 16)
+                     : strtod(text, &end);
+  if (*end) {
+    fprintf(stderr, "case file: bad number '%s' for %s\n", text, key);
+    exit(2);
+  }
+  return value;
+}
+
+/* RANDOM */
+
+uint32_t xrt_rand(uint64_t *state)
+{
+  uint64_t x = *state;
+  x ^= x >> 12;
+  x ^= x << 25;
+  x ^= x >> 27;
+  *state = x;
+  return (uint32_t)((x * 0x2545F4914F6CDD1Dull) >> 32);
+}
+
+double xrt_unit(uint64_t *state) { return xrt_rand(state) / 4294967296.0; }
+
+static double uniform(uint64_t *state, double lo, double hi)
+{
+  return lo + (hi - lo) * xrt_unit(state);
+}
+
+static int chance(uint64_t *state, double p) { return xrt_unit(state) < p; }
+
+/* IMAGE */
+
+typedef struct {
+  xrt_scene_t *scene;
+  uint64_t *rng;
+  const xrt_cfg_t *cfg;
+  uint64_t capacity;
+  uint64_t used_lines;
+  uint32_t *node_lines;  /* internal nodes, for corruptions and error lines */
+  int *node_depth;
+  int num_nodes, cap_nodes;
+  double pad;
+  int leaf_max;
+  int branch;  /* children a node, 0 for a random 2 to 4 */
+  int procedural_next;
+} builder_t;
+
+static uint32_t alloc_lines(builder_t *b, int count)
+{
+  uint64_t need = (b->used_lines + count) * 128;
+  if (need > b->capacity) {
+    uint64_t grown = b->capacity ? b->capacity * 2 : 1 << 20;
+    while (grown < need)
+      grown *= 2;
+    b->scene->image = realloc(b->scene->image, grown);
+    memset(b->scene->image + b->capacity, 0, grown - b->capacity);
+    b->capacity = grown;
+  }
+  uint32_t line = (uint32_t)b->used_lines;
+  b->used_lines += count;
+  return line;
+}
+
+static uint8_t *line_ptr(builder_t *b, uint32_t line) { return b->scene->image + (uint64_t)line * 128; }
+
+static void wr32(uint8_t *p, uint32_t value)
+{
+  p[0] = value;
+  p[1] = value >> 8;
+  p[2] = value >> 16;
+  p[3] = value >> 24;
+}
+
+static void wrf(uint8_t *p, float value) { wr32(p, xrt_bits(value)); }
+
+static void fill_random(builder_t *b, uint8_t *p, int count)
+{
+  for (int i = 0; i < count; i++)
+    p[i] = xrt_rand(b->rng);
+}
+
+/* PRIMITIVES */
+
+enum { ITEM_TRI, ITEM_PROC, ITEM_INST, ITEM_REF };
+
+typedef struct {
+  int kind;
+  float v[3][3];
+  uint32_t prim_id;
+  uint32_t geom;
+  float lo[3], hi[3];
+  float centroid[3];
+  uint32_t ref;  /* procedural, instance and prebuilt references */
+} item_t;
+
+static void item_bounds_from_tri(item_t *item)
+{
+  for (int a = 0; a < 3; a++) {
+    item->lo[a] = fminf(fminf(item->v[0][a], item->v[1][a]), item->v[2][a]);
+    item->hi[a] = fmaxf(fmaxf(item->v[0][a], item->v[1][a]), item->v[2][a]);
+  }
+}
+
+static void item_centroid(item_t *item)
+{
+  for (int a = 0; a < 3; a++)
+    item->centroid[a] = 0.5f * (item->lo[a] + item->hi[a]);
+}
+
+static void pad_box(const builder_t *b, float lo[3], float hi[3])
+{
+  if (b->pad <= 0)
+    return;
+  for (int a = 0; a < 3; a++) {
+    double magnitude = fmax(fabs(lo[a]), fabs(hi[a])) + (hi[a] - lo[a]);
+    double margin = magnitude * b->pad + 1e-30;
+    lo[a] = nextafterf((float)(lo[a] - margin), -INFINITY);
+    hi[a] = nextafterf((float)(hi[a] + margin), INFINITY);
+  }
+}
+
+/* BVH BUILD */
+
+static int axis_of(const item_t *items, int count)
+{
+  float lo[3] = {INFINITY, INFINITY, INFINITY}, hi[3] = {-INFINITY, -INFINITY, -INFINITY};
+  for (int i = 0; i < count; i++)
+    for (int a = 0; a < 3; a++) {
+      lo[a] = fminf(lo[a], items[i].centroid[a]);
+      hi[a] = fmaxf(hi[a], items[i].centroid[a]);
+    }
+  int axis = 0;
+  for (int a = 1; a < 3; a++)
+    if (hi[a] - lo[a] > hi[axis] - lo[axis])
+      axis = a;
+  return axis;
+}
+
+static int sort_axis;
+static int by_centroid(const void *x, const void *y)
+{
+  float a = ((const item_t *)x)->centroid[sort_axis], c = ((const item_t *)y)->centroid[sort_axis];
+  return (a > c) - (a < c);
+}
+
+static void write_tri(builder_t *b, uint8_t *slot, const item_t *item)
+{
+  for (int k = 0; k < 3; k++)
+    for (int a = 0; a < 3; a++)
+      wrf(&slot[12 * k + 4 * a], item->v[k][a]);
+  wr32(&slot[36], item->prim_id);
+  wr32(&slot[40], item->geom | (xrt_rand(b->rng) & 0xFFFFFFFEu));
+  fill_random(b, &slot[44], 20);
+}
+
+static void note_node(builder_t *b, uint32_t line, int depth)
+{
+  if (b->num_nodes == b->cap_nodes) {
+    b->cap_nodes = b->cap_nodes ? 2 * b->cap_nodes : 256;
+    b->node_lines = realloc(b->node_lines, b->cap_nodes * sizeof *b->node_lines);
+    b->node_depth = realloc(b->node_depth, b->cap_nodes * sizeof *b->node_depth);
+  }
+  b->node_lines[b->num_nodes] = line;
+  b->node_depth[b->num_nodes] = depth;
+  b->num_nodes++;
+}
+
+static uint32_t build(builder_t *b, item_t *items, int count, int depth, float lo[3], float hi[3])
+{
+  int all_tris = 1;
+  for (int i = 0; i < count; i++)
+    if (items[i].kind != ITEM_TRI)
+      all_tris = 0;
+
+  int leaf_size = 1 + (int)(xrt_rand(b->rng) % b->leaf_max);
+  if (count == 1 && !all_tris) {
+    for (int a = 0; a < 3; a++) {
+      lo[a] = items[0].lo[a];
+      hi[a] = items[0].hi[a];
+    }
+    pad_box(b, lo, hi);
+    return items[0].ref;
+  }
+  if (all_tris && count <= leaf_size) {
+    int lines = (count + 1) / 2;
+    uint32_t first = alloc_lines(b, lines);
+    for (int a = 0; a < 3; a++) {
+      lo[a] = INFINITY;
+      hi[a] = -INFINITY;
+    }
+    for (int i = 0; i < 2 * lines; i++) {
+      uint8_t *slot = line_ptr(b, first + i / 2) + 64 * (i % 2);
+      if (i < count) {
+        write_tri(b, slot, &items[i]);
+        for (int a = 0; a < 3; a++) {
+          lo[a] = fminf(lo[a], items[i].lo[a]);
+          hi[a] = fmaxf(hi[a], items[i].hi[a]);
+        }
+      } else {
+        fill_random(b, slot, 64);
+      }
+    }
+    pad_box(b, lo, hi);
+    b->scene->num_triangles += count;
+    return (1u << 30) | ((uint32_t)(count - 1) << 28) | first;
+  }
+
+  uint32_t line = alloc_lines(b, 1);
+  note_node(b, line, depth);
+  int branch = b->branch;
+  int groups = count <= 4 ? count : branch ? branch : 2 + (int)(xrt_rand(b->rng) % 3);
+  sort_axis = axis_of(items, count);
+  qsort(items, count, sizeof *items, by_centroid);
+
+  int slot_of[4] = {0, 1, 2, 3};
+  for (int i = 3; i > 0; i--) {
+    int j = xrt_rand(b->rng) % (i + 1);
+    int t = slot_of[i]; slot_of[i] = slot_of[j]; slot_of[j] = t;
+  }
+  float child_lo[4][3], child_hi[4][3];
+  uint32_t child_ref[4];
+  for (int s = 0; s < 4; s++) {
+    for (int a = 0; a < 3; a++) {
+      child_lo[s][a] = INFINITY;
+      child_hi[s][a] = -INFINITY;
+    }
+    child_ref[s] = xrt_rand(b->rng);
+  }
+  int start = 0;
+  for (int g = 0; g < groups; g++) {
+    int end = (int)((long)count * (g + 1) / groups);
+    int s = slot_of[g];
+    child_ref[s] = build(b, items + start, end - start, depth + 1, child_lo[s], child_hi[s]);
+    start = end;
+  }
+
+  uint8_t *node = line_ptr(b, line);
+  for (int s = 0; s < 4; s++) {
+    for (int a = 0; a < 3; a++) {
+      wrf(&node[16 * a + 4 * s], child_lo[s][a]);
+      wrf(&node[48 + 16 * a + 4 * s], child_hi[s][a]);
+    }
+    wr32(&node[96 + 4 * s], child_ref[s]);
+  }
+  fill_random(b, &node[112], 16);
+
+  for (int a = 0; a < 3; a++) {
+    lo[a] = INFINITY;
+    hi[a] = -INFINITY;
+    for (int s = 0; s < 4; s++) {
+      lo[a] = fminf(lo[a], child_lo[s][a]);
+      hi[a] = fmaxf(hi[a], child_hi[s][a]);
+    }
+  }
+  return line;
+}
+
+/* MESHES */
+
+typedef struct {
+  float (*pos)[3];
+  int num_pos, cap_pos;
+  int (*face)[3];
+  int num_face, cap_face;
+} mesh_t;
+
+static int mesh_vertex(mesh_t *m, double x, double y, double z)
+{
+  if (m->num_pos == m->cap_pos) {
+    m->cap_pos = m->cap_pos ? 2 * m->cap_pos : 64;
+    m->pos = realloc(m->pos, m->cap_pos * sizeof *m->pos);
+  }
+  m->pos[m->num_pos][0] = (float)x;
+  m->pos[m->num_pos][1] = (float)y;
+  m->pos[m->num_pos][2] = (float)z;
+  return m->num_pos++;
+}
+
+static void mesh_face(mesh_t *m, int a, int b, int c)
+{
+  if (m->num_face == m->cap_face) {
+    m->cap_face = m->cap_face ? 2 * m->cap_face : 64;
+    m->face = realloc(m->face, m->cap_face * sizeof *m->face);
+  }
+  m->face[m->num_face][0] = a;
+  m->face[m->num_face][1] = b;
+  m->face[m->num_face][2] = c;
+  m->num_face++;
+}
+
+/* Midpoints are shared through an edge table, so neighbouring faces use the
+   same rounded vertex and the mesh stays closed. */
+static int midpoint(mesh_t *m, int *edge_key, int *edge_value, int *num_edges, int a, int b)
+{
+  int lo = a < b ? a : b, hi = a < b ? b : a;
+  int key = lo * 65536 + hi;
+  for (int i = 0; i < *num_edges; i++)
+    if (edge_key[i] == key)
+      return edge_value[i];
+  double x = (double)m->pos[a][0] + m->pos[b][0];
+  double y = (double)m->pos[a][1] + m->pos[b][1];
+  double z = (double)m->pos[a][2] + m->pos[b][2];
+  double length = sqrt(x * x + y * y + z * z);
+  int index = mesh_vertex(m, x / length, y / length, z / length);
+  edge_key[*num_edges] = key;
+  edge_value[*num_edges] = index;
+  (*num_edges)++;
+  return index;
+}
+
+static void icosphere(mesh_t *m, int levels)
+{
+  double t = (1.0 + sqrt(5.0)) / 2.0, s = sqrt(1 + t * t);
+  double p[12][3] = {{-1, t, 0}, {1, t, 0}, {-1, -t, 0}, {1, -t, 0}, {0, -1, t}, {0, 1, t},
+                     {0, -1, -t}, {0, 1, -t}, {t, 0, -1}, {t, 0, 1}, {-t, 0, -1}, {-t, 0, 1}};
+  int f[20][3] = {{0, 11, 5}, {0, 5, 1}, {0, 1, 7}, {0, 7, 10}, {0, 10, 11}, {1, 5, 9}, {5, 11, 4},
+                  {11, 10, 2}, {10, 7, 6}, {7, 1, 8}, {3, 9, 4}, {3, 4, 2}, {3, 2, 6}, {3, 6, 8},
+                  {3, 8, 9}, {4, 9, 5}, {2, 4, 11}, {6, 2, 10}, {8, 6, 7}, {9, 8, 1}};
+  for (int i = 0; i < 12; i++)
+    mesh_vertex(m, p[i][0] / s, p[i][1] / s, p[i][2] / s);
+  for (int i = 0; i < 20; i++)
+    mesh_face(m, f[i][0], f[i][1], f[i][2]);
+  for (int level = 0; level < levels; level++) {
+    int faces = m->num_face;
+    int (*old)[3] = malloc(faces * sizeof *old);
+    memcpy(old, m->face, faces * sizeof *old);
+    int *edge_key = malloc(faces * 3 * sizeof(int)), *edge_value = malloc(faces * 3 * sizeof(int));
+    int num_edges = 0;
+    m->num_face = 0;
+    for (int i = 0; i < faces; i++) {
+      int a = old[i][0], b = old[i][1], c = old[i][2];
+      int ab = midpoint(m, edge_key, edge_value, &num_edges, a, b);
+      int bc = midpoint(m, edge_key, edge_value, &num_edges, b, c);
+      int ca = midpoint(m, edge_key, edge_value, &num_edges, c, a);
+      mesh_face(m, a, ab, ca);
+      mesh_face(m, b, bc, ab);
+      mesh_face(m, c, ca, bc);
+      mesh_face(m, ab, bc, ca);
+    }
+    free(old);
+    free(edge_key);
+    free(edge_value);
+  }
+}
+
+/* BLAS SOURCES */
+
+typedef struct {
+  uint32_t root;
+  float lo[3], hi[3];
+} blas_t;
+
+static void tri_item(item_t *item, const float v[3][3], uint32_t prim_id, uint32_t geom)
+{
+  memset(item, 0, sizeof *item);
+  item->kind = ITEM_TRI;
+  memcpy(item->v, v, sizeof item->v);
+  item->prim_id = prim_id;
+  item->geom = geom;
+  item_bounds_from_tri(item);
+  item_centroid(item);
+}
+
+static uint32_t next_prim_id(builder_t *b) { return xrt_rand(b->rng); }
+
+static void add_procedurals(builder_t *b, item_t *items, int *count, int extra, const float lo[3],
+                            const float hi[3])
+{
+  for (int i = 0; i < extra; i++) {
+    item_t *item = &items[(*count)++];
+    memset(item, 0, sizeof *item);
+    item->kind = ITEM_PROC;
+    for (int a = 0; a < 3; a++) {
+      float c = (float)uniform(b->rng, lo[a], hi[a]);
+      float r = (float)uniform(b->rng, 0.02, 0.3) * (hi[a] - lo[a]);
+      item->lo[a] = c - r;
+      item->hi[a] = c + r;
+    }
+    item_centroid(item);
+    item->ref = (2u << 30) | (b->procedural_next++ & 0x3FFFFFFF);
+  }
+}
+
+static blas_t build_blas(builder_t *b, const char *kind, int index)
+{
+  const xrt_cfg_t *cfg = b->cfg;
+  double nonopaque = xrt_cfg_num(cfg, "nonopaque", 0);
+  double procedural = xrt_cfg_num(cfg, "procedural", 0);
+  item_t *items = NULL;
+  int count = 0;
+  blas_t blas;
+
+  if (!strcmp(kind, "mixed"))
+    kind = (index % 3 == 0) ? "sphere" : "soup";
+
+  if (!strcmp(kind, "sphere")) {
+    mesh_t mesh = {0};
+    icosphere(&mesh, (int)xrt_cfg_num(cfg, "subdiv", 2));
+    items = malloc((mesh.num_face * 2 + 16) * sizeof *items);
+    for (int f = 0; f < mesh.num_face; f++) {
+      float v[3][3];
+      for (int k = 0; k < 3; k++)
+        memcpy(v[k], mesh.pos[mesh.face[f][k]], sizeof v[k]);
+      tri_item(&items[count++], v, next_prim_id(b), chance(b->rng, nonopaque) ? 0 : 1);
+    }
+    if (index == 0 && !b->scene->targets) {
+      /* vertices and points on shared edges */
+      int max_targets = mesh.num_pos + mesh.num_face * 3;
+      b->scene->targets = malloc(max_targets * sizeof *b->scene->targets);
+      for (int i = 0; i < mesh.num_pos; i++)
+        memcpy(b->scene->targets[b->scene->num_targets++], mesh.pos[i], sizeof(float[3]));
+      for (int f = 0; f < mesh.num_face; f++)
+        for (int k = 0; k < 3; k++) {
+          const float *p = mesh.pos[mesh.face[f][k]], *q = mesh.pos[mesh.face[f][(k + 1) % 3]];
+          float w = (float)xrt_unit(b->rng);
+          float *target = b->scene->targets[b->scene->num_targets++];
+          for (int a = 0; a < 3; a++)
+            target[a] = p[a] + w * (q[a] - p[a]);
+        }
+      for (int a = 0; a < 3; a++)
+        b->scene->mesh_center[a] = 0;
+      b->scene->mesh_radius = 1;
+    }
+    free(mesh.pos);
+    free(mesh.face);
+  } else if (!strcmp(kind, "planes")) {
+    /* Axis-aligned triangles on an integer grid, so box bounds are integers */
+    int size = (int)xrt_cfg_num(cfg, "grid", 6);
+    items = malloc((size * size * 6 + 16) * sizeof *items);
+    for (int layer = 0; layer < 3; layer++)
+      for (int x = 0; x < size; x++)
+        for (int y = 0; y < size; y++) {
+          if (!chance(b->rng, 0.6))
+            continue;
+          float z = (float)(2 * layer + 2);
+          float quad[4][3] = {{x, y, z}, {x + 1, y, z}, {x + 1, y + 1, z}, {x, y + 1, z}};
+          float t0[3][3], t1[3][3];
+          memcpy(t0[0], quad[0], 12); memcpy(t0[1], quad[1], 12); memcpy(t0[2], quad[2], 12);
+          memcpy(t1[0], quad[0], 12); memcpy(t1[1], quad[2], 12); memcpy(t1[2], quad[3], 12);
+          tri_item(&items[count++], t0, next_prim_id(b), chance(b->rng, nonopaque) ? 0 : 1);
+          tri_item(&items[count++], t1, next_prim_id(b), chance(b->rng, nonopaque) ? 0 : 1);
+        }
+  } else {
+    int tris = (int)xrt_cfg_num(cfg, "tris", 64);
+    items = malloc((tris + tris / 2 + 16) * sizeof *items);
+    for (int i = 0; i < tris; i++) {
+      float v[3][3], c[3];
+      double size = uniform(b->rng, 0.05, xrt_cfg_num(cfg, "tri_size", 0.4));
+      for (int a = 0; a < 3; a++)
+        c[a] = (float)uniform(b->rng, -1, 1);
+      for (int k = 0; k < 3; k++)
+        for (int a = 0; a < 3; a++)
+          v[k][a] = c[a] + (float)uniform(b->rng, -size, size);
+      tri_item(&items[count++], v, next_prim_id(b), chance(b->rng, nonopaque) ? 0 : 1);
+    }
+  }
+
+  float lo[3] = {INFINITY, INFINITY, INFINITY}, hi[3] = {-INFINITY, -INFINITY, -INFINITY};
+  for (int i = 0; i < count; i++)
+    for (int a = 0; a < 3; a++) {
+      lo[a] = fminf(lo[a], items[i].lo[a]);
+      hi[a] = fmaxf(hi[a], items[i].hi[a]);
+    }
+  int extra = 0;
+  for (int i = 0; i < count; i++)
+    if (chance(b->rng, procedural))
+      extra++;
+  add_procedurals(b, items, &count, extra, lo, hi);
+
+  blas.root = build(b, items, count, 0, blas.lo, blas.hi);
+  free(items);
+  return blas;
+}
+
+/* INSTANCES */
+
+typedef struct {
+  double m[3][4];  /* world from object */
+} xform_t;
+
+static void random_rotation(uint64_t *rng, double r[3][3])
+{
+  double q[4], n = 0;
+  for (int i = 0; i < 4; i++) {
+    q[i] = uniform(rng, -1, 1);
+    n += q[i] * q[i];
+  }
+  n = sqrt(n);
+  for (int i = 0; i < 4; i++)
+    q[i] /= n;
+  double w = q[0], x = q[1], y = q[2], z = q[3];
+  r[0][0] = 1 - 2 * (y * y + z * z); r[0][1] = 2 * (x * y - z * w); r[0][2] = 2 * (x * z + y * w);
+  r[1][0] = 2 * (x * y + z * w); r[1][1] = 1 - 2 * (x * x + z * z); r[1][2] = 2 * (y * z - x * w);
+  r[2][0] = 2 * (x * z - y * w); r[2][1] = 2 * (y * z + x * w); r[2][2] = 1 - 2 * (x * x + y * y);
+}
+
+/* Object-from-world of a world-from-object R S plus T: S^-1 R^T (p - T) */
+static void object_from_world(const double r[3][3], const double s[3], const double t[3],
+                              float out[12])
+{
+  for (int i = 0; i < 3; i++) {
+    double row[3], offset = 0;
+    for (int j = 0; j < 3; j++) {
+      row[j] = r[j][i] / s[i];
+      offset -= row[j] * t[j];
+    }
+    for (int j = 0; j < 3; j++)
+      out[4 * i + j] = (float)row[j];
+    out[4 * i + 3] = (float)offset;
+  }
+}
+
+static void world_box(const double r[3][3], const double s[3], const double t[3],
+                      const float lo[3], const float hi[3], float wlo[3], float whi[3])
+{
+  for (int a = 0; a < 3; a++) {
+    wlo[a] = INFINITY;
+    whi[a] = -INFINITY;
+  }
+  for (int corner = 0; corner < 8; corner++) {
+    double p[3] = {(corner & 1) ? hi[0] : lo[0], (corner & 2) ? hi[1] : lo[1],
+                   (corner & 4) ? hi[2] : lo[2]};
+    for (int i = 0; i < 3; i++) {
+      double w = t[i];
+      for (int j = 0; j < 3; j++)
+        w += r[i][j] * s[j] * p[j];
+      wlo[i] = fminf(wlo[i], (float)w);
+      whi[i] = fmaxf(whi[i], (float)w);
+    }
+  }
+  for (int a = 0; a < 3; a++) {
+    double margin = 1e-3 * (whi[a] - wlo[a]) + 1e-4 * (fabs(wlo[a]) + fabs(whi[a])) + 1e-6;
+    wlo[a] = (float)(wlo[a] - margin);
+    whi[a] = (float)(whi[a] + margin);
+  }
+}
+
+/* CORRUPTIONS */
+
+static void set_child(builder_t *b, uint32_t node_line, int slot, uint32_t ref, const float lo[3],
+                      const float hi[3])
+{
+  uint8_t *node = line_ptr(b, node_line);
+  for (int a = 0; a < 3; a++) {
+    wrf(&node[16 * a + 4 * slot], lo[a]);
+    wrf(&node[48 + 16 * a + 4 * slot], hi[a]);
+  }
+  wr32(&node[96 + 4 * slot], ref);
+}
+
+static int empty_slot(builder_t *b, uint32_t node_line)
+{
+  uint8_t *node = line_ptr(b, node_line);
+  for (int s = 0; s < 4; s++)
+    if (xrt_bits(xrt_f32(node[4 * s] | node[4 * s + 1] << 8 | node[4 * s + 2] << 16 |
+                         (uint32_t)node[4 * s + 3] << 24)) == 0x7F800000u)
+      return s;
+  return xrt_rand(b->rng) % 4;
+}
+
+/* SCENE */
+
+int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
+{
+  memset(scene, 0, sizeof *scene);
+  uint64_t rng = (uint64_t)xrt_cfg_num(cfg, "seed", 1) * 0x9E3779B97F4A7C15ull + 12345;
+  for (int i = 0; i < 4; i++)
+    xrt_rand(&rng);
+  builder_t b = {0};
+  b.scene = scene;
+  b.rng = &rng;
+  b.cfg = cfg;
+  b.pad = xrt_cfg_num(cfg, "pad", 1.0 / 65536);
+  b.leaf_max = (int)xrt_cfg_num(cfg, "leaf_max", 4);
+  b.procedural_next = 1000;
+  b.branch = (int)xrt_cfg_num(cfg, "branch", 0);
+  if (b.leaf_max < 1 || b.leaf_max > 4)
+    b.leaf_max = 4;
+
+  const char *kind = xrt_cfg_str(cfg, "scene", "blas");
+  const char *blas_kind = xrt_cfg_str(cfg, "blas_kind", "soup");
+  scene->window_base = (uint64_t)xrt_cfg_num(cfg, "window_base", (double)0x812340000ull);
+
+  /* line 0 stays unused, so a zero reference is never a real node */
+  alloc_lines(&b, 1);
+
+  if (!strcmp(kind, "blas")) {
+    blas_t blas = build_blas(&b, blas_kind, 0);
+    scene->tlas_root = blas.root;
+    memcpy(scene->bounds_lo, blas.lo, sizeof blas.lo);
+    memcpy(scene->bounds_hi, blas.hi, sizeof blas.hi);
+    scene->num_blas = 1;
+    scene->blas_lines = b.used_lines;
+  } else {
+    int num_blas = (int)xrt_cfg_num(cfg, "blas_count", 4);
+    int num_inst = (int)xrt_cfg_num(cfg, "instances", 64);
+    double bad_matrix = xrt_cfg_num(cfg, "bad_matrix", 0);
+    double inst_flags = xrt_cfg_num(cfg, "inst_flags", 0);
+    double mask_random = xrt_cfg_num(cfg, "mask_random", 0);
+    double spacing = xrt_cfg_num(cfg, "spacing", 3.0);
+    int world_tris = (int)xrt_cfg_num(cfg, "world_tris", 0);
+    blas_t *blas = malloc(num_blas * sizeof *blas);
+    for (int i = 0; i < num_blas; i++)
+      blas[i] = build_blas(&b, blas_kind, i);
+    scene->num_blas = num_blas;
+    scene->blas_lines = b.used_lines;
+
+    /* instance records, two a line */
+    uint32_t record_line = alloc_lines(&b, (num_inst + 1) / 2);
+    item_t *items = malloc((num_inst + world_tris + 8) * sizeof *items);
+    int side = (int)ceil(cbrt((double)num_inst));
+    if (!strcmp(xrt_cfg_str(cfg, "layout", "cube"), "grid"))
+      side = (int)ceil(sqrt((double)num_inst));
+    for (int i = 0; i < num_inst; i++) {
+      int which = xrt_rand(&rng) % num_blas;
+      double r[3][3], s[3], t[3];
+      random_rotation(&rng, r);
+      for (int a = 0; a < 3; a++) {
+        s[a] = uniform(&rng, 0.4, 1.2);
+        if (chance(&rng, 0.2))
+          s[a] = -s[a];
+      }
+      if (!strcmp(xrt_cfg_str(cfg, "layout", "cube"), "grid")) {
+        t[0] = (i % side) * spacing + uniform(&rng, -0.3, 0.3);
+        t[1] = (i / side) * spacing + uniform(&rng, -0.3, 0.3);
+        t[2] = uniform(&rng, -0.5, 0.5);
+      } else {
+        t[0] = (i % side) * spacing + uniform(&rng, -0.5, 0.5);
+        t[1] = ((i / side) % side) * spacing + uniform(&rng, -0.5, 0.5);
+        t[2] = (i / (side * side)) * spacing + uniform(&rng, -0.5, 0.5);
+      }
+      float m[12];
+      object_from_world(r, s, t, m);
+      if (chance(&rng, bad_matrix)) {
+        int how = xrt_rand(&rng) % 4;
+        if (how == 0)
+          m[xrt_rand(&rng) % 12] = xrt_f32(0x7FC00001u + (xrt_rand(&rng) & 0xFF));
+        else if (how == 1)
+          m[xrt_rand(&rng) % 12] = (xrt_rand(&rng) & 1) ? INFINITY : -INFINITY;
+        else if (how == 2) {
+          int row = xrt_rand(&rng) % 3;
+          for (int j = 0; j < 3; j++)
+            m[4 * row + j] = 0.0f;
+        } else {
+          /* two equal rows, an exactly singular matrix */
+          for (int j = 0; j < 3; j++)
+            m[4 + j] = m[j];
+        }
+      }
+
+      uint32_t half = (uint32_t)i;
+      uint8_t *record = line_ptr(&b, record_line + half / 2) + 64 * (half % 2);
+      for (int k = 0; k < 12; k++)
+        wrf(&record[4 * k], m[k]);
+      wr32(&record[48], blas[which].root);
+      record[52] = chance(&rng, mask_random) ? (uint8_t)(1u << (xrt_rand(&rng) % 8)) : 0xFF;
+      record[53] = chance(&rng, inst_flags) ? (uint8_t)(xrt_rand(&rng) & 0x0F) : 0;
+      if (chance(&rng, 0.5))
+        record[53] |= (uint8_t)(xrt_rand(&rng) & 0xF0);
+      fill_random(&b, &record[54], 2);
+      uint32_t user_id = xrt_rand(&rng) & 0xFFFFFF;
+      record[56] = user_id;
+      record[57] = user_id >> 8;
+      record[58] = user_id >> 16;
+      fill_random(&b, &record[59], 5);
+
+      item_t *item = &items[i];
+      memset(item, 0, sizeof *item);
+      item->kind = ITEM_INST;
+      item->ref = (3u << 30) | (record_line * 2 + half);
+      world_box(r, s, t, blas[which].lo, blas[which].hi, item->lo, item->hi);
+      item_centroid(item);
+    }
+    int count = num_inst;
+    for (int i = 0; i < world_tris; i++) {
+      float v[3][3], c[3];
+      for (int a = 0; a < 3; a++)
+        c[a] = (float)uniform(&rng, 0, side * spacing);
+      for (int k = 0; k < 3; k++)
+        for (int a = 0; a < 3; a++)
+          v[k][a] = c[a] + (float)uniform(&rng, -0.6, 0.6);
+      tri_item(&items[count++], v, next_prim_id(&b), 1);
+    }
+    /* one item a TLAS leaf, so world triangles stay single too */
+    int tlas_first_node = b.num_nodes;
+    uint64_t lines_before = b.used_lines;
+    float lo[3], hi[3];
+    int saved_leaf = b.leaf_max, saved_branch = b.branch;
+    b.leaf_max = 1;
+    b.branch = (int)xrt_cfg_num(cfg, "tlas_branch", 4);
+    scene->tlas_root = build(&b, items, count, 0, lo, hi);
+    b.leaf_max = saved_leaf;
+    b.branch = saved_branch;
+    scene->tlas_lines = b.used_lines - lines_before + (num_inst + 1) / 2;
+    memcpy(scene->bounds_lo, lo, sizeof lo);
+    memcpy(scene->bounds_hi, hi, sizeof hi);
+    scene->num_instances = num_inst;
+    (void)tlas_first_node;
+
+    /* nested instances: a BLAS child or a BLAS root that is an instance */
+    int nested = (int)xrt_cfg_num(cfg, "nested", 0);
+    for (int n = 0; n < nested && num_inst > 0; n++) {
+      uint32_t target = (3u << 30) | (record_line * 2 + xrt_rand(&rng) % num_inst);
+      if (n % 2 == 0) {
+        int pick = xrt_rand(&rng) % num_inst;
+        uint8_t *record = line_ptr(&b, record_line + pick / 2) + 64 * (pick % 2);
+        wr32(&record[48], target);
+      } else {
+        /* a BLAS node child, covering the BLAS */
+        int candidates = 0;
+        for (int k = 0; k < b.num_nodes; k++)
+          if (b.node_lines[k] < record_line)
+            candidates++;
+        if (!candidates)
+          continue;
+        int pick = xrt_rand(&rng) % candidates;
+        for (int k = 0; k < b.num_nodes; k++)
+          if (b.node_lines[k] < record_line && pick-- == 0) {
+            float clo[3] = {-2, -2, -2}, chi[3] = {2, 2, 2};
+            set_child(&b, b.node_lines[k], empty_slot(&b, b.node_lines[k]), target, clo, chi);
+            break;
+          }
+      }
+      scene->corrupt = 1;
+    }
+    free(items);
+    free(blas);
+  }
+
+  /* layout: scene, spill area, a few spare lines */
+  uint64_t scene_lines = b.used_lines;
+  uint64_t scene_bytes = (scene_lines * 128 + 1023) & ~1023ull;
+  scene->scene_bytes = scene_lines * 128;
+  scene->spill_base = scene->window_base + scene_bytes;
+  uint64_t window_bytes = scene_bytes + 256 * 1024 + 128 * (uint64_t)xrt_cfg_num(cfg, "spare_lines", 8);
+  scene->window_limit = scene->window_base + window_bytes;
+  uint64_t window_lines = window_bytes / 128;
+  if (window_bytes > b.capacity) {
+    scene->image = realloc(scene->image, window_bytes);
+    memset(scene->image + b.capacity, 0, window_bytes - b.capacity);
+    b.capacity = window_bytes;
+  }
+
+  /* corruptions that need the window size */
+  int loops = (int)xrt_cfg_num(cfg, "loops", 0);
+  int window_refs = (int)xrt_cfg_num(cfg, "window_refs", 0);
+  int nan_boxes = (int)xrt_cfg_num(cfg, "nan_boxes", 0);
+  float big_lo[3], big_hi[3];
+  for (int a = 0; a < 3; a++) {
+    big_lo[a] = scene->bounds_lo[a] - 1;
+    big_hi[a] = scene->bounds_hi[a] + 1;
+  }
+  for (int n = 0; n < loops && b.num_nodes > 1; n++) {
+    /* a child of a deep node pointing back at the walk's root */
+    int pick = 1 + xrt_rand(&rng) % (b.num_nodes - 1);
+    uint32_t node = b.node_lines[pick];
+    uint32_t ancestor = (scene->tlas_root >> 30) == XRT_REF_NODE ? scene->tlas_root : b.node_lines[0];
+    set_child(&b, node, empty_slot(&b, node), ancestor, big_lo, big_hi);
+    scene->corrupt = 1;
+  }
+  for (int n = 0; n < window_refs && b.num_nodes > 0; n++) {
+    uint32_t node = b.node_lines[xrt_rand(&rng) % b.num_nodes];
+    uint32_t ref;
+    switch (n % 4) {
+    case 0: ref = (uint32_t)(window_lines + xrt_rand(&rng) % 64); break;
+    case 1: ref = 0x3FFFFFFFu; break;
+    case 2: ref = (1u << 30) | (3u << 28) | (uint32_t)(window_lines - 1); break;
+    default: ref = (3u << 30) | (uint32_t)(2 * window_lines + xrt_rand(&rng) % 8); break;
+    }
+    set_child(&b, node, empty_slot(&b, node), ref, big_lo, big_hi);
+    scene->corrupt = 1;
+  }
+  for (int n = 0; n < nan_boxes && b.num_nodes > 0; n++) {
+    uint32_t node = b.node_lines[xrt_rand(&rng) % b.num_nodes];
+    uint8_t *p = line_ptr(&b, node);
+    int slot = xrt_rand(&rng) % 4, field = xrt_rand(&rng) % 6;
+    wr32(&p[16 * field + 4 * slot], 0x7FC00000u | (xrt_rand(&rng) & 0x3FFFFF));
+    scene->corrupt = 1;
+  }
+
+  /* AXI read errors on node lines, never the root */
+  int error_lines = (int)xrt_cfg_num(cfg, "error_lines", 0);
+  int error_depth = (int)xrt_cfg_num(cfg, "error_depth", 0);
+  int error_any = (int)xrt_cfg_num(cfg, "error_any", 0);
+  scene->error_lines = malloc((error_lines + error_any + 1) * sizeof *scene->error_lines);
+  for (int n = 0; n < error_lines && b.num_nodes > 1; n++) {
+    int pick = 1 + xrt_rand(&rng) % (b.num_nodes - 1);
+    if (error_depth > 0) {
+      for (int tries = 0; tries < 1000 && b.node_depth[pick] < error_depth; tries++)
+        pick = 1 + xrt_rand(&rng) % (b.num_nodes - 1);
+    } else if (b.node_depth[pick] > 2 && chance(&rng, 0.7)) {
+      /* shallow nodes have the most waiters */
+      for (int k = 1; k < b.num_nodes; k++)
+        if (b.node_depth[k] == 1 || b.node_depth[k] == 2) {
+          pick = k;
+          if (chance(&rng, 0.5))
+            break;
+        }
+    }
+    scene->error_lines[scene->num_error_lines++] = b.node_lines[pick];
+  }
+  /* any scene line: triangle lines and instance records too */
+  for (int n = 0; n < error_any && scene_lines > 2; n++)
+    scene->error_lines[scene->num_error_lines++] = 1 + xrt_rand(&rng) % (uint32_t)(scene_lines - 1);
+
+  free(b.node_lines);
+  free(b.node_depth);
+  return 0;
+}
+
+void xrt_scene_free(xrt_scene_t *scene)
+{
+  free(scene->image);
+  free(scene->error_lines);
+  free(scene->targets);
+  memset(scene, 0, sizeof *scene);
+}
+
+int xrt_scene_line_error(const xrt_scene_t *scene, uint32_t line)
+{
+  for (int i = 0; i < scene->num_error_lines; i++)
+    if (scene->error_lines[i] == line)
+      return 1;
+  return 0;
+}
+
+int xrt_scene_read_line(void *context, uint32_t line, uint8_t data[128])
+{
+  const xrt_scene_t *scene = context;
+  if (xrt_scene_line_error(scene, line))
+    return 1;
+  uint64_t offset = (uint64_t)line * 128;
+  if (offset + 128 <= scene->window_limit - scene->window_base)
+    memcpy(data, scene->image + offset, 128);
+  else
+    memset(data, 0, 128);
+  return 0;
+}
+
+void xrt_scene_env(xrt_env_t *env, xrt_scene_t *scene, const xrt_cfg_t *cfg)
+{
+  memset(env, 0, sizeof *env);
+  env->read_line = xrt_scene_read_line;
+  env->context = scene;
+  env->window_lines = (scene->window_limit - scene->window_base) / 128;
+  env->visit_limit = (uint32_t)xrt_cfg_num(cfg, "visit_limit", 4096);
+#ifdef XRT_RING_ONLY
+  env->stack_limit = XRT_STACK_RING;
+#else
+  env->stack_limit = (int)xrt_cfg_num(cfg, "stack_limit", XRT_STACK_SPEC);
+#endif
+  env->reread_is_visit = (int)xrt_cfg_num(cfg, "reread_is_visit", 0);
+}
+
+/* RAYS */
+
+static const uint16_t good_flags[] = {
+    0,
+    XRT_RF_FORCE_OPAQUE,
+    XRT_RF_FORCE_NON_OPAQUE,
+    XRT_RF_TERMINATE_ON_FIRST_HIT,
+    XRT_RF_CULL_BACK,
+    XRT_RF_CULL_FRONT,
+    XRT_RF_CULL_OPAQUE,
+    XRT_RF_CULL_NON_OPAQUE,
+    XRT_RF_SKIP_TRIANGLES,
+    XRT_RF_SKIP_PROCEDURAL,
+    XRT_RF_FORCE_OPAQUE | XRT_RF_CULL_BACK | XRT_RF_TERMINATE_ON_FIRST_HIT,
+    XRT_RF_CULL_FRONT | XRT_RF_SKIP_PROCEDURAL,
+    XRT_RF_FORCE_NON_OPAQUE | XRT_RF_TERMINATE_ON_FIRST_HIT,
+    XRT_RF_CULL_OPAQUE | XRT_RF_SKIP_TRIANGLES,
+};
+
+static float signed_zero(uint64_t *rng) { return (xrt_rand(rng) & 1) ? -0.0f : 0.0f; }
+
+static void malform(xrt_ray_t *ray, uint64_t *rng)
+{
+  static const uint16_t bad_flags[] = {
+      1u << 9, 1u << 15,
+      XRT_RF_FORCE_OPAQUE | XRT_RF_FORCE_NON_OPAQUE,
+      XRT_RF_FORCE_OPAQUE | XRT_RF_CULL_OPAQUE,
+      XRT_RF_CULL_OPAQUE | XRT_RF_CULL_NON_OPAQUE,
+      XRT_RF_FORCE_NON_OPAQUE | XRT_RF_CULL_NON_OPAQUE,
+      XRT_RF_CULL_BACK | XRT_RF_CULL_FRONT,
+      XRT_RF_SKIP_TRIANGLES | XRT_RF_SKIP_PROCEDURAL,
+      XRT_RF_SKIP_TRIANGLES | XRT_RF_CULL_BACK,
+      XRT_RF_SKIP_TRIANGLES | XRT_RF_CULL_FRONT,
+  };
+  float specials[] = {NAN, INFINITY, -INFINITY, xrt_f32(0xFFC00000u), xrt_f32(0x7F800001u)};
+  int faults = chance(rng, 0.25) ? 2 : 1;
+  for (int f = 0; f < faults; f++) {
+    switch (xrt_rand(rng) % 6) {
+    case 0:
+      ray->origin[xrt_rand(rng) % 3] = specials[xrt_rand(rng) % 5];
+      break;
+    case 1:
+      ray->dir[xrt_rand(rng) % 3] = specials[xrt_rand(rng) % 5];
+      break;
+    case 2:
+      for (int a = 0; a < 3; a++)
+        ray->dir[a] = signed_zero(rng);
+      break;
+    case 3:
+      switch (xrt_rand(rng) % 6) {
+      case 0: ray->tmin = NAN; break;
+      case 1: ray->tmax = NAN; break;
+      case 2: ray->tmin = -xrt_f32(1 + xrt_rand(rng) % 0x7F000000u); break;
+      case 3: ray->tmin = 5.0f; ray->tmax = 4.0f; break;
+      case 4: ray->tmin = INFINITY; ray->tmax = INFINITY; break;
+      default: ray->tmin = 0.0f; ray->tmax = -0.5f; break;
+      }
+      break;
+    case 4:
+      ray->flags = bad_flags[xrt_rand(rng) % (sizeof bad_flags / sizeof bad_flags[0])];
+      break;
+    default:
+      ray->mask = 0;
+      break;
+    }
+  }
+}
+
+void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t *cfg)
+{
+  uint64_t rng = (uint64_t)xrt_cfg_num(cfg, "seed", 1) * 0xD1B54A32D192ED03ull + 777;
+  for (int i = 0; i < 4; i++)
+    xrt_rand(&rng);
+  int count = (int)xrt_cfg_num(cfg, "rays", 256);
+  const char *kind = xrt_cfg_str(cfg, "ray_kind", "random");
+  double malformed = xrt_cfg_num(cfg, "malformed", 0);
+  double flag_chance = xrt_cfg_num(cfg, "ray_flags", 0.3);
+  double mask_random = xrt_cfg_num(cfg, "ray_mask_random", 0.2);
+  double tmax_finite = xrt_cfg_num(cfg, "tmax_finite", 0.3);
+  double procedural_root = xrt_cfg_num(cfg, "procedural_root", 0);
+  set->rays = calloc(count, sizeof *set->rays);
+  set->count = count;
+
+  float lo[3], hi[3], extent = 0;
+  for (int a = 0; a < 3; a++) {
+    lo[a] = scene->bounds_lo[a];
+    hi[a] = scene->bounds_hi[a];
+    extent = fmaxf(extent, hi[a] - lo[a]);
+  }
+
+  for (int i = 0; i < count; i++) {
+    xrt_ray_t *ray = &set->rays[i];
+    ray->tag = (uint16_t)i;
+    ray->tlas_root = scene->tlas_root;
+    ray->mask = chance(&rng, mask_random) ? (uint8_t)(1 + xrt_rand(&rng) % 255) : 0xFF;
+    ray->flags = chance(&rng, flag_chance)
+                     ? good_flags[xrt_rand(&rng) % (sizeof good_flags / sizeof good_flags[0])]
+                     : 0;
+    ray->tmin = chance(&rng, 0.7) ? 0.0f : (float)uniform(&rng, 0, 0.2 * extent);
+    ray->tmax = INFINITY;
+
+    if (!strcmp(kind, "watertight") && scene->num_targets) {
+      /* from outside, through a vertex or an edge point, within 60 degrees
+         of the surface normal so the ray enters the closed mesh there */
+      const float *target = scene->targets[xrt_rand(&rng) % scene->num_targets];
+      double n[3], l = 0;
+      for (int a = 0; a < 3; a++) {
+        n[a] = target[a] - scene->mesh_center[a];
+        l += n[a] * n[a];
+      }
+      l = sqrt(l);
+      double o[3], jl = 0, j[3];
+      for (int a = 0; a < 3; a++) {
+        j[a] = uniform(&rng, -1, 1);
+        jl += j[a] * j[a];
+      }
+      jl = sqrt(jl);
+      double distance = uniform(&rng, 0.5, 4);
+      for (int a = 0; a < 3; a++)
+        o[a] = target[a] + distance * (n[a] / l + 0.5 * j[a] / jl);
+      for (int a = 0; a < 3; a++) {
+        ray->origin[a] = (float)o[a];
+        ray->dir[a] = (float)(target[a] - ray->origin[a]);
+      }
+      ray->tmin = 0.0f;
+      ray->flags = chance(&rng, 0.3) ? XRT_RF_CULL_BACK : 0;
+    } else if (!strcmp(kind, "planes")) {
+      /* origins on integer slab planes, zero direction components of both signs */
+      int size = (int)xrt_cfg_num(cfg, "grid", 6);
+      for (int a = 0; a < 2; a++)
+        ray->origin[a] = chance(&rng, 0.7) ? (float)(xrt_rand(&rng) % (size + 1))
+                                           : (float)uniform(&rng, 0, size);
+      ray->origin[2] = chance(&rng, 0.3) ? (float)(2 * (xrt_rand(&rng) % 3) + 2) : -1.0f;
+      int style = xrt_rand(&rng) % 4;
+      ray->dir[0] = signed_zero(&rng);
+      ray->dir[1] = signed_zero(&rng);
+      ray->dir[2] = (xrt_rand(&rng) & 1) ? 1.0f : 3.0f;
+      if (style == 1)
+        ray->dir[1] = (float)uniform(&rng, -0.5, 0.5);
+      if (style == 2) {
+        ray->dir[0] = (float)uniform(&rng, -0.5, 0.5);
+        ray->dir[2] = signed_zero(&rng);
+        ray->dir[1] = 1.0f;
+      }
+      if (style == 3 && chance(&rng, 0.5))
+        ray->dir[2] = -ray->dir[2];
+      ray->flags = 0;
+    } else {
+      /* origin around the scene, aimed at a point inside it */
+      double grow = !strcmp(kind, "bench") ? 0.0 : 0.3;
+      for (int a = 0; a < 3; a++) {
+        double span = hi[a] - lo[a];
+        ray->origin[a] = (float)uniform(&rng, lo[a] - grow * span, hi[a] + grow * span);
+        double target = uniform(&rng, lo[a], hi[a]);
+        ray->dir[a] = (float)(target - ray->origin[a]);
+      }
+      if (chance(&rng, 0.1)) {
+        float scale = ldexpf(1.0f, (int)(xrt_rand(&rng) % 41) - 20);
+        for (int a = 0; a < 3; a++)
+          ray->dir[a] *= scale;
+      }
+      if (chance(&rng, 0.05))
+        ray->dir[xrt_rand(&rng) % 3] = signed_zero(&rng);
+      if (chance(&rng, tmax_finite))
+        ray->tmax = ray->tmin + (float)uniform(&rng, 0.2, 1.5);
+      if (!strcmp(kind, "bench"))
+        ray->tmin = 0.0f;
+    }
+
+    if (chance(&rng, procedural_root)) {
+      ray->tlas_root = (2u << 30) | (xrt_rand(&rng) & 0x3FFFFFFF);
+      if (ray->flags & XRT_RF_SKIP_PROCEDURAL)
+        ray->flags = 0;
+    }
+    if (chance(&rng, malformed))
+      malform(ray, &rng);
+  }
+}
+
+/* BRUTE FORCE */
+
+static uint32_t rd32(const uint8_t *p)
+{
+  uint32_t value;
+  memcpy(&value, p, 4);
+  return value;
+}
+
+typedef struct {
+  const xrt_env_t *env;
+  const xrt_ray_t *ray;
+  int hits;
+  float t_min;
+  int uncheckable;
+} brute_t;
+
+static int empty_child(const float lo[3], const float hi[3])
+{
+  for (int a = 0; a < 3; a++)
+    if (!(xrt_bits(lo[a]) == 0x7F800000u && xrt_bits(hi[a]) == 0xFF800000u))
+      return 0;
+  return 1;
+}
+
+static void brute_ref(brute_t *bf, uint32_t ref, int blas, const xrt_consts_t *c, uint8_t inst_flags,
+                      int depth)
+{
+  if (bf->uncheckable || depth > 64) {
+    bf->uncheckable = 1;
+    return;
+  }
+  uint8_t data[128];
+  int type = ref >> 30;
+  if (type == XRT_REF_PROC) {
+    if (!(bf->ray->flags & XRT_RF_SKIP_PROCEDURAL))
+      bf->uncheckable = 1;
+    return;
+  }
+  if (type == XRT_REF_TRI && (bf->ray->flags & XRT_RF_SKIP_TRIANGLES))
+    return;
+  if (type == XRT_REF_NODE) {
+    if (bf->env->read_line(bf->env->context, ref & 0x3FFFFFFF, data)) {
+      bf->uncheckable = 1;
+      return;
+    }
+    for (int s = 0; s < 4; s++) {
+      float lo[3], hi[3];
+      for (int a = 0; a < 3; a++) {
+        lo[a] = xrt_f32(rd32(&data[16 * a + 4 * s]));
+        hi[a] = xrt_f32(rd32(&data[48 + 16 * a + 4 * s]));
+      }
+      if (empty_child(lo, hi))
+        continue;
+      brute_ref(bf, rd32(&data[96 + 4 * s]), blas, c, inst_flags, depth + 1);
+    }
+    return;
+  }
+  if (type == XRT_REF_TRI) {
+    int count = ((ref >> 28) & 3) + 1;
+    for (int i = 0; i < count; i++) {
+      if (i % 2 == 0 &&
+          bf->env->read_line(bf->env->context, (ref & 0x0FFFFFFF) + i / 2, data)) {
+        bf->uncheckable = 1;
+        return;
+      }
+      const uint8_t *tri = &data[64 * (i % 2)];
+      float v[3][3];
+      for (int k = 0; k < 3; k++)
+        for (int a = 0; a < 3; a++)
+          v[k][a] = xrt_f32(rd32(&tri[12 * k + 4 * a]));
+      xrt_tri_result_t r;
+      if (xrt_tri_test(c, v[0], v[1], v[2], rd32(&tri[40]), bf->ray->flags,
+                       inst_flags, bf->ray->tmin, bf->ray->tmax, 0, &r)) {
+        if (!r.opaque)
+          bf->uncheckable = 1;
+        if (bf->hits == 0 || r.t < bf->t_min)
+          bf->t_min = r.t;
+        bf->hits++;
+      }
+    }
+    return;
+  }
+  if (blas) {
+    bf->uncheckable = 1;
+    return;
+  }
+  uint32_t inst = ref & 0x3FFFFFFF;
+  if (bf->env->read_line(bf->env->context, inst >> 1, data)) {
+    bf->uncheckable = 1;
+    return;
+  }
+  const uint8_t *record = &data[(inst & 1) * 64];
+  float m[12];
+  for (int i = 0; i < 12; i++)
+    m[i] = xrt_f32(rd32(&record[4 * i]));
+  xrt_consts_t object;
+  if (xrt_inst_transform(m, record[52], bf->ray, bf->ray->origin, bf->ray->dir, &object))
+    return;
+  brute_ref(bf, rd32(&record[48]), 1, &object, record[53], depth + 1);
+}
+
+int xrt_brute_force(const xrt_env_t *env, const xrt_ray_t *ray, float *t_min)
+{
+  brute_t bf = {env, ray, 0, 0, 0};
+  xrt_consts_t world;
+  xrt_consts(&world, ray->origin, ray->dir);
+  uint32_t root = ray->tlas_root;
+  int type = root >> 30;
+  if (type == XRT_REF_TRI && (ray->flags & XRT_RF_SKIP_TRIANGLES))
+    return 0;
+  brute_ref(&bf, root, 0, &world, 0, 0);
+  if (bf.uncheckable)
+    return -1;
+  *t_min = bf.t_min;
+  return bf.hits;
+}
+
+/* SELF-CHECKS OVER A RAY SET */
+
+int xrt_check_rays(const xrt_env_t *env, const xrt_scene_t *scene, const xrt_rayset_t *rays,
+                   uint32_t seed, int require_hit, int verbose, xrt_stats_t *stats)
+{
+  int errors = 0;
+  xrt_walk_t *w = calloc(1, sizeof *w);
+  xrt_resp_t cands[64], final;
+  for (int i = 0; i < rays->count; i++) {
+    const xrt_ray_t *ray = &rays->rays[i];
+    int num = xrt_walk_ray(w, env, ray, seed, cands, 64, &final);
+    stats->status[final.status]++;
+    stats->candidates += num;
+    stats->visits += w->visit_count[0] + w->visit_count[1] + w->visit_count[2];
+    if (w->max_depth > stats->max_depth)
+      stats->max_depth = w->max_depth;
+    if (w->self_check_errors) {
+      fprintf(stderr, "ray %d: %d box self-check errors\n", i, w->self_check_errors);
+      errors++;
+    }
+    if (require_hit && !xrt_intake_status(ray) && final.status != XRT_HIT) {
+      fprintf(stderr, "ray %d: passes through the closed mesh (%s)\n", i,
+              xrt_status_name(final.status));
+      errors++;
+    }
+    if (scene->corrupt || num > 0 || scene->num_error_lines)
+      continue;
+    if (final.status != XRT_HIT && final.status != XRT_MISS)
+      continue;
+    float t_min = 0;
+    int hits = xrt_brute_force(env, ray, &t_min);
+    if (hits < 0)
+      continue;
+    stats->brute_checked++;
+    if (ray->flags & XRT_RF_TERMINATE_ON_FIRST_HIT) {
+      if ((hits > 0) != (final.status == XRT_HIT)) {
+        fprintf(stderr, "ray %d: first-hit walk %s but brute force finds %d hits\n", i,
+                xrt_status_name(final.status), hits);
+        errors++;
+      }
+      continue;
+    }
+    if (final.status == XRT_MISS && hits > 0) {
+      fprintf(stderr, "ray %d: walk misses, brute force hits at t=%a (%d hits)\n", i, t_min, hits);
+      errors++;
+    } else if (final.status == XRT_HIT && (hits == 0 || final.fields.t != t_min)) {
+      fprintf(stderr, "ray %d: walk hits at t=%a, brute force %d hits, closest t=%a\n", i,
+              final.fields.t, hits, t_min);
+      errors++;
+    }
+    if (verbose > 1)
+      printf("ray %d %s t=%g visits=%u\n", i, xrt_status_name(final.status), final.fields.t,
+             w->visits);
+  }
+  free(w);
+  return errors;
+}

@@ -1,0 +1,90 @@
+#ifndef XRT_SCENE_H
+#define XRT_SCENE_H
+
+#include "xrt_ref.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* CASE FILE */
+
+#define XRT_CFG_MAX 64
+
+typedef struct {
+  int count;
+  char key[XRT_CFG_MAX][32];
+  char value[XRT_CFG_MAX][96];
+} xrt_cfg_t;
+
+int         xrt_cfg_load(xrt_cfg_t *cfg, const char *path);
+const char *xrt_cfg_str(const xrt_cfg_t *cfg, const char *key, const char *fallback);
+double      xrt_cfg_num(const xrt_cfg_t *cfg, const char *key, double fallback);
+
+/* SCENE */
+
+typedef struct {
+  uint64_t window_base;
+  uint64_t window_limit;
+  uint64_t spill_base;      /* 256 slots x 1 KB, inside the window */
+  uint8_t *image;           /* window contents, window_limit - window_base bytes */
+  uint64_t scene_bytes;     /* lines below this hold the scene */
+  uint32_t tlas_root;
+  int corrupt;              /* loops or bad references, no brute-force check */
+
+  /* AXI read errors by window-relative line */
+  uint32_t *error_lines;
+  int num_error_lines;
+
+  /* closed mesh targets for the watertight rays */
+  float (*targets)[3];
+  int num_targets;
+  float mesh_center[3];
+  float mesh_radius;
+
+  float bounds_lo[3], bounds_hi[3];
+  int num_instances;
+  int num_blas;
+  int num_triangles;
+  uint64_t tlas_lines;
+  uint64_t blas_lines;
+} xrt_scene_t;
+
+typedef struct {
+  xrt_ray_t *rays;
+  int count;
+} xrt_rayset_t;
+
+uint32_t xrt_rand(uint64_t *state);
+double   xrt_unit(uint64_t *state);
+
+int  xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg);
+void xrt_scene_free(xrt_scene_t *scene);
+void xrt_rays_build(xrt_rayset_t *rays, const xrt_scene_t *scene, const xrt_cfg_t *cfg);
+
+/* Line reader for the model over a scene */
+int xrt_scene_read_line(void *context, uint32_t line, uint8_t data[128]);
+int xrt_scene_line_error(const xrt_scene_t *scene, uint32_t line);
+void xrt_scene_env(xrt_env_t *env, xrt_scene_t *scene, const xrt_cfg_t *cfg);
+
+/* Brute force over every reachable triangle. Returns -1 when the ray can see a
+   candidate (no check possible), else the number of hits, with the smallest t. */
+int xrt_brute_force(const xrt_env_t *env, const xrt_ray_t *ray, float *t_min);
+
+typedef struct {
+  long status[16];
+  long candidates;
+  long visits;
+  long brute_checked;
+  int max_depth;
+} xrt_stats_t;
+
+/* Model run of a ray set with every self-check. Returns the number of errors. */
+int xrt_check_rays(const xrt_env_t *env, const xrt_scene_t *scene, const xrt_rayset_t *rays,
+                   uint32_t seed, int require_hit, int verbose, xrt_stats_t *stats);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

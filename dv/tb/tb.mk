@@ -1,0 +1,60 @@
+TB_BUILD ?= build/tb
+TB_RTL_F ?= rtl/xrt_top.f
+TB_MACROS_F ?= rtl/xrt_macros_sim.f
+TB_CASES_DIR := dv/tests/cases
+TB_KNOWN := dv/tests/known_issues.txt
+
+TOP_TESTS += test-top
+TB_CASES ?= blas_opaque blas_random zero_dir_planes ancestor_loop bad_rays window_fault \
+            axi_read_error axi_error_any watertight resume_evicted tlas_opaque tlas_random nested_instance \
+            reset_traffic malformed_mix deep_stack
+TB_BENCH ?= bench_blas bench bench_malformed
+
+VERILATOR ?= verilator
+TB_VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+TB_CC := gcc
+TB_CFLAGS := -std=gnu11 -O2 -g -Wall -Wextra -ffp-contract=off $(if $(TB_RING_ONLY),-DXRT_RING_ONLY)
+TB_REF_SRC := dv/ref/xrt_ref.c dv/ref/xrt_scene.c
+TB_SV := dv/tb/tb_sva.sv dv/tb/tb_top.sv
+TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 8 --top-module tb_top \
+             --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+             -O2 --output-split 20000 -CFLAGS "-O1" -Mdir $(TB_BUILD)/obj
+
+.PHONY: test-top test-top-poppy bench ref-test tb-build
+
+$(TB_BUILD)/libxrtdpi.a: $(TB_REF_SRC) dv/ref/xrt_ref.h dv/ref/xrt_scene.h dv/tb/xrt_tb_dpi.c
+	mkdir -p $(TB_BUILD)
+	$(TB_CC) $(TB_CFLAGS) -c dv/ref/xrt_ref.c -o $(TB_BUILD)/xrt_ref.o
+	$(TB_CC) $(TB_CFLAGS) -c dv/ref/xrt_scene.c -o $(TB_BUILD)/xrt_scene.o
+	$(TB_CC) $(TB_CFLAGS) -Idv/ref -I$(TB_VERILATOR_ROOT)/include/vltstd \
+	  -c dv/tb/xrt_tb_dpi.c -o $(TB_BUILD)/xrt_tb_dpi.o
+	ar rcs $@ $(TB_BUILD)/xrt_ref.o $(TB_BUILD)/xrt_scene.o $(TB_BUILD)/xrt_tb_dpi.o
+
+$(TB_BUILD)/obj/Vtb_top: $(TB_BUILD)/libxrtdpi.a $(TB_SV) $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
+	$(VERILATOR) $(TB_VFLAGS) -f $(TB_RTL_F) -f $(TB_MACROS_F) $(TB_SV) \
+	  -LDFLAGS "$(abspath $(TB_BUILD)/libxrtdpi.a) -lm"
+
+tb-build: $(TB_BUILD)/obj/Vtb_top
+
+$(TB_BUILD)/xrt_ref_test: $(TB_REF_SRC) dv/ref/xrt_ref_test.c dv/ref/xrt_ref.h dv/ref/xrt_scene.h
+	mkdir -p $(TB_BUILD)
+	$(TB_CC) $(TB_CFLAGS) $(TB_REF_SRC) dv/ref/xrt_ref_test.c -lm -o $@
+
+$(TB_BUILD)/xrt_cache_sim: $(TB_REF_SRC) dv/ref/xrt_cache_sim.c dv/ref/xrt_ref.h dv/ref/xrt_scene.h
+	mkdir -p $(TB_BUILD)
+	$(TB_CC) $(TB_CFLAGS) $(TB_REF_SRC) dv/ref/xrt_cache_sim.c -lm -o $@
+
+ref-test: $(TB_BUILD)/xrt_ref_test
+	$(TB_BUILD)/xrt_ref_test $(addprefix $(TB_CASES_DIR)/,$(addsuffix .cfg,$(TB_CASES) $(TB_BENCH)))
+
+test-top: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_ref_test
+	$(TB_BUILD)/xrt_ref_test $(addprefix $(TB_CASES_DIR)/,$(addsuffix .cfg,$(TB_CASES)))
+	sh dv/tb/run_top.sh $(TB_BUILD) $(TB_KNOWN) $(TB_CASES)
+
+bench: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_cache_sim
+	$(TB_BUILD)/xrt_cache_sim $(TB_CASES_DIR)/bench.cfg
+	sh dv/tb/run_top.sh $(TB_BUILD) $(TB_KNOWN) $(TB_BENCH)
+
+test-top-poppy: $(TB_BUILD)/xrt_ref_test
+	mkdir -p $(TB_BUILD)/poppy
+	TB_SIM=poppy sh dv/tb/run_top.sh $(TB_BUILD)/poppy $(TB_KNOWN) $(TB_CASES)

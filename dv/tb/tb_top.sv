@@ -1,0 +1,938 @@
+module tb_top;
+
+  import xrt_pkg::*;
+
+  // DPI
+
+  import "DPI-C" function int tb_init(string path);
+  import "DPI-C" function real tb_cfg(string key, real fallback);
+  import "DPI-C" function longint tb_window_base();
+  import "DPI-C" function longint tb_window_limit();
+  import "DPI-C" function longint tb_spill_base();
+  import "DPI-C" function int tb_visit_limit();
+  import "DPI-C" function int tb_special_ray(int salt);
+  import "DPI-C" function int unsigned tb_ray_word(int index, int field);
+  import "DPI-C" function int tb_ray_accepted(int index);
+  import "DPI-C" function void tb_expect_bad_resume(int handle, int cmd);
+  import "DPI-C" function void tb_reset();
+  import "DPI-C" function int tb_check_resp(
+    int kind, int tag, int slot, int seq, int status, int hit, int unsigned t, int unsigned u,
+    int unsigned v, int unsigned prim_id, int prim_kind, int front, int inst_valid,
+    int unsigned inst_id, int unsigned user_id, output int cmd, output int unsigned t_cmd,
+    output int handle);
+  import "DPI-C" function int tb_in_flight();
+  import "DPI-C" function int tb_mem_read(longint address, output bit [255:0] data);
+  import "DPI-C" function int tb_mem_write(longint address, input bit [255:0] data,
+                                           int unsigned strobe);
+  import "DPI-C" function int tb_line_expected(longint address);
+  import "DPI-C" function int tb_line_error(longint address);
+  import "DPI-C" function void tb_resume_sent(int tag);
+  import "DPI-C" function void tb_node_read(longint address);
+  import "DPI-C" function longint tb_resumed_triangles();
+  import "DPI-C" function longint tb_reread_after_resume();
+  import "DPI-C" function int tb_log_entry(int code, int slot, int tag, int unsigned info);
+  import "DPI-C" function int tb_events_left();
+  import "DPI-C" function longint tb_expected_count(int code);
+  import "DPI-C" function longint tb_expected_visits(int kind);
+  import "DPI-C" function longint tb_expected_rereads();
+  import "DPI-C" function longint tb_accepted_good();
+  import "DPI-C" function longint tb_accepted_all();
+  import "DPI-C" function longint tb_accepted_case_good();
+  import "DPI-C" function longint tb_finals();
+  import "DPI-C" function longint tb_errors();
+  import "DPI-C" function void tb_list_events(int limit);
+  import "DPI-C" function void tb_summary();
+
+  // REGISTER MAP
+
+  localparam logic [11:0] R_CTRL = 12'h000;
+  localparam logic [11:0] R_STATUS = 12'h004;
+  localparam logic [11:0] R_VERSION = 12'h008;
+  localparam logic [11:0] R_WIN_BASE_LO = 12'h010;
+  localparam logic [11:0] R_WIN_BASE_HI = 12'h014;
+  localparam logic [11:0] R_WIN_LIMIT_LO = 12'h018;
+  localparam logic [11:0] R_WIN_LIMIT_HI = 12'h01C;
+  localparam logic [11:0] R_SPILL_LO = 12'h020;
+  localparam logic [11:0] R_SPILL_HI = 12'h024;
+  localparam logic [11:0] R_VISIT_LIMIT = 12'h028;
+  localparam logic [11:0] R_IRQ_ENABLE = 12'h030;
+  localparam logic [11:0] R_IRQ_STATUS = 12'h034;
+  localparam logic [11:0] R_ERR_COUNT = 12'h040;
+  localparam logic [11:0] R_LOG_STATUS = 12'h080;
+  localparam logic [11:0] R_LOG_HEAD0 = 12'h084;
+  localparam logic [11:0] R_LOG_HEAD1 = 12'h088;
+  localparam logic [11:0] R_PERF_CYCLES = 12'h0C0;
+  localparam logic [11:0] R_PERF_ACCEPTED = 12'h0C4;
+  localparam logic [11:0] R_PERF_RETIRED = 12'h0C8;
+  localparam logic [11:0] R_PERF_BOX = 12'h0CC;
+  localparam logic [11:0] R_PERF_TRI = 12'h0D0;
+  localparam logic [11:0] R_PERF_XFORM = 12'h0D4;
+  localparam logic [11:0] R_PERF_HITS = 12'h0D8;
+  localparam logic [11:0] R_PERF_MISSES = 12'h0DC;
+
+  localparam int LATENCY = 400;
+
+  // ERRORS
+
+  longint errors = 0;
+  longint cycle = 0;
+
+  function automatic void fail(string message);
+    $display("ERROR: cycle %0d: %s", cycle, message);
+    errors++;
+  endfunction
+
+  // SHADER MODEL
+
+  class shader_model;
+    int num_rays;
+    int next_ray;
+    bit released;  // regular rays may go
+    bit valid;
+    int index;
+    real gap;
+    real ready_chance;
+    int delay_min;
+    int delay_max;
+    real dup_chance;
+    int special_pending;
+    bit trace;
+
+    typedef struct {
+      longint due;
+      int handle;
+      int cmd;
+      int unsigned t;
+      bit dup;
+      int tag;
+    } resume_entry_t;
+    resume_entry_t queue[$];
+    bit resume_valid;
+    resume_entry_t current;
+    bit resp_ready;
+
+    longint first_request;
+    longint last_response;
+
+    function new(int rays);
+      num_rays = rays;
+      next_ray = 0;
+      gap = tb_cfg("ray_gap", 0.0);
+      ready_chance = tb_cfg("resp_ready", 1.0);
+      delay_min = int'(tb_cfg("resume_delay_min", 0));
+      delay_max = int'(tb_cfg("resume_delay", 8));
+      dup_chance = tb_cfg("dup_resume", 0.0);
+      special_pending = -1;
+      first_request = -1;
+      trace = $test$plusargs("trace");
+    endfunction
+
+    function automatic bit draw(real chance);
+      return real'($urandom % 1000000) < chance * 1000000.0;
+    endfunction
+
+    function automatic void reset();
+      queue.delete();
+      resume_valid = 0;
+      valid = 0;
+      released = 0;
+      special_pending = -1;
+    endfunction
+
+    function automatic void schedule(int tag, int handle, int cmd, int unsigned t);
+      resume_entry_t entry;
+      int span;
+      span = delay_max > delay_min ? delay_max - delay_min : 0;
+      entry.due = cycle + delay_min + (span > 0 ? ($urandom % span) : 0);
+      entry.handle = handle;
+      entry.cmd = cmd;
+      entry.t = t;
+      entry.dup = 0;
+      entry.tag = tag;
+      insert(entry);
+      if (draw(dup_chance)) begin
+        entry.due += 1 + ($urandom % 8);
+        entry.dup = 1;
+        insert(entry);
+      end
+    endfunction
+
+    function automatic void insert(resume_entry_t entry);
+      int at;
+      at = queue.size();
+      while (at > 0 && queue[at-1].due > entry.due) at--;
+      queue.insert(at, entry);
+    endfunction
+
+    // Ray stream
+    function automatic void ray_tick(bit fired);
+      if (fired) begin
+        void'(tb_ray_accepted(index));
+        if (trace) $display("%0d: ray %0d accepted", cycle, index);
+        if (first_request < 0 && index < num_rays) first_request = cycle;
+        valid = 0;
+        if (index == special_pending) special_pending = -1;
+        else next_ray++;
+      end
+      if (!valid) begin
+        if (special_pending >= 0) begin
+          valid = 1;
+          index = special_pending;
+        end else if (released && next_ray < num_rays && !draw(gap)) begin
+          valid = 1;
+          index = next_ray;
+        end
+      end
+    endfunction
+
+    function automatic void resume_tick(bit fired);
+      if (fired) begin
+        if (current.dup) tb_expect_bad_resume(current.handle, current.cmd);
+        else tb_resume_sent(current.tag);
+        resume_valid = 0;
+      end
+      if (!resume_valid && queue.size() > 0 && queue[0].due <= cycle) begin
+        current = queue.pop_front();
+        resume_valid = 1;
+      end
+    endfunction
+
+    function automatic void resp_tick(bit fired, resp_t r);
+      int cmd;
+      int unsigned t_cmd;
+      int handle;
+      if (fired) begin
+        void'(tb_check_resp(int'(r.kind), int'(r.tag), int'(r.handle.slot), int'(r.handle.seq),
+                            int'(r.status), int'(r.hit), r.fields.t, r.fields.u, r.fields.v,
+                            r.fields.prim_id, int'(r.fields.prim_kind), int'(r.fields.front_face),
+                            int'(r.fields.inst_valid), 32'(r.fields.inst_id),
+                            32'(r.fields.user_id), cmd, t_cmd, handle));
+        last_response = cycle;
+        if (trace)
+          $display("%0d: resp kind %0d tag %0d slot %0d seq %0d status %0d hit %0d t %h", cycle,
+                   r.kind, r.tag, r.handle.slot, r.handle.seq, r.status, r.hit, r.fields.t);
+        if (r.kind == RESP_CANDIDATE) schedule(int'(r.tag), handle, cmd, t_cmd);
+      end
+      resp_ready = draw(ready_chance);
+    endfunction
+  endclass
+
+  // AXI4 SLAVE MEMORY
+
+  class axi_memory;
+    typedef struct {
+      logic [7:0] id;
+      longint addr;
+      int beats;
+      int sent;
+      longint due;
+      int error_beat;
+    } burst_t;
+    burst_t reads[$];
+    bit node_busy[128];
+    axi_ax_t aw_queue[$];
+    axi_w_t w_queue[$];
+    typedef struct {
+      longint due;
+      logic [7:0] id;
+    } b_entry_t;
+    b_entry_t b_queue[$];
+
+    bit ar_ready, aw_ready, w_ready;
+    bit r_valid;
+    axi_r_t r;
+    int r_burst;  // index into reads of the beat on R
+    bit b_valid;
+    axi_b_t b;
+    real ar_chance, aw_chance, w_chance;
+    longint window_base, window_limit, spill_base;
+    longint node_reads, fill_reads, spill_writes, beats;
+
+    function new();
+      ar_chance = tb_cfg("ar_ready", 0.9);
+      aw_chance = tb_cfg("aw_ready", 0.9);
+      w_chance = tb_cfg("w_ready", 0.9);
+      window_base = tb_window_base();
+      window_limit = tb_window_limit();
+      spill_base = tb_spill_base();
+    endfunction
+
+    function automatic bit draw(real chance);
+      return real'($urandom % 1000000) < chance * 1000000.0;
+    endfunction
+
+    function automatic void reset();
+      reads.delete();
+      aw_queue.delete();
+      w_queue.delete();
+      b_queue.delete();
+      foreach (node_busy[i]) node_busy[i] = 0;
+      r_valid = 0;
+      b_valid = 0;
+      node_reads = 0;
+      fill_reads = 0;
+      spill_writes = 0;
+    endfunction
+
+    function automatic void check_ar(axi_ax_t ar);
+      longint addr;
+      addr = longint'(ar.addr);
+      if (ar.size != 3'd5 || ar.burst != AXI_BURST_INCR || ar.cache != 4'b0011 || ar.prot != 3'b000)
+        fail($sformatf("AR attributes size %0d burst %0d cache %b prot %b", ar.size, ar.burst,
+                       ar.cache, ar.prot));
+      if (ar.id == AXI_ID_FILL) begin
+        if (ar.len != 0) fail($sformatf("fill read with length %0d", ar.len + 1));
+        if (addr < spill_base || addr + 32 > spill_base + 256 * 1024 || addr[4:0] != 0)
+          fail($sformatf("fill read at %h outside the spill area", addr));
+      end else begin
+        if (ar.id >= 128) fail($sformatf("node read with ID %h", ar.id));
+        else if (node_busy[ar.id[6:0]]) fail($sformatf("node read ID %0d reused before RLAST", ar.id));
+        if (ar.len != 3) fail($sformatf("node read with length %0d", ar.len + 1));
+        if (addr[6:0] != 0) fail($sformatf("node read at %h not line aligned", addr));
+        if (addr >= spill_base && addr < spill_base + 256 * 1024)
+          fail($sformatf("node read at %h inside the spill area", addr));
+        else if (tb_line_expected(addr) == 0)
+          fail($sformatf("node read of line %0d that no ray visits", (addr - window_base) / 128));
+      end
+      if (addr < window_base || addr + 32 * (ar.len + 1) > window_limit)
+        fail($sformatf("read at %h outside the window", addr));
+    endfunction
+
+    function automatic void check_aw(axi_ax_t aw);
+      longint addr;
+      addr = longint'(aw.addr);
+      if (aw.id != AXI_ID_SPILL || aw.len != 0 || aw.size != 3'd5 || aw.burst != AXI_BURST_INCR ||
+          aw.cache != 4'b0011 || aw.prot != 3'b000)
+        fail($sformatf("AW attributes id %h len %0d size %0d burst %0d cache %b prot %b", aw.id,
+                       aw.len, aw.size, aw.burst, aw.cache, aw.prot));
+      if (addr < spill_base || addr + 32 > spill_base + 256 * 1024 || addr[4:0] != 0)
+        fail($sformatf("spill write at %h outside the spill area", addr));
+      if (addr < window_base || addr + 32 > window_limit)
+        fail($sformatf("write at %h outside the window", addr));
+    endfunction
+
+    function automatic void tick(axi_req_t req);
+      // AR
+      if (req.ar_valid && ar_ready) begin
+        burst_t burst;
+        check_ar(req.ar);
+        burst.id = req.ar.id;
+        burst.addr = longint'(req.ar.addr);
+        burst.beats = int'(req.ar.len) + 1;
+        burst.sent = 0;
+        burst.due = cycle + LATENCY;
+        burst.error_beat = -1;
+        if (req.ar.id != AXI_ID_FILL) begin
+          if (req.ar.id < 128) node_busy[req.ar.id[6:0]] = 1;
+          if (tb_line_error(burst.addr) != 0) burst.error_beat = int'($urandom % burst.beats);
+          node_reads++;
+          tb_node_read(burst.addr);
+        end else begin
+          fill_reads++;
+        end
+        reads.push_back(burst);
+      end
+
+      // R
+      if (r_valid && req.r_ready) begin
+        beats++;
+        reads[r_burst].sent++;
+        if (reads[r_burst].sent == reads[r_burst].beats) begin
+          if (reads[r_burst].id < 128) node_busy[reads[r_burst].id[6:0]] = 0;
+          reads.delete(r_burst);
+        end
+        r_valid = 0;
+      end
+      if (!r_valid) pick_beat();
+
+      // AW, W and B
+      if (req.aw_valid && aw_ready) begin
+        check_aw(req.aw);
+        aw_queue.push_back(req.aw);
+      end
+      if (req.w_valid && w_ready) begin
+        if (req.w.strb != '1 || !req.w.last) fail("W beat without full strobes or WLAST");
+        w_queue.push_back(req.w);
+      end
+      while (aw_queue.size() > 0 && w_queue.size() > 0) begin
+        axi_ax_t aw;
+        axi_w_t w;
+        b_entry_t entry;
+        aw = aw_queue.pop_front();
+        w = w_queue.pop_front();
+        if (tb_mem_write(longint'(aw.addr), w.data, w.strb) != 0)
+          fail($sformatf("spill write at %h refused by the memory", aw.addr));
+        spill_writes++;
+        entry.due = cycle + 20 + longint'($urandom % 200);
+        if (b_queue.size() > 0 && b_queue[$].due > entry.due) entry.due = b_queue[$].due;
+        entry.id = aw.id;
+        b_queue.push_back(entry);
+      end
+      if (b_valid && req.b_ready) b_valid = 0;
+      if (!b_valid && b_queue.size() > 0 && b_queue[0].due <= cycle) begin
+        b_entry_t entry;
+        entry = b_queue.pop_front();
+        b_valid = 1;
+        b.id = entry.id;
+        b.resp = AXI_RESP_OKAY;
+      end
+
+      ar_ready = draw(ar_chance);
+      aw_ready = draw(aw_chance);
+      w_ready = draw(w_chance);
+    endfunction
+
+    // One beat a cycle, from any burst that is due, oldest first within an ID
+    function automatic void pick_beat();
+      int eligible[$];
+      bit seen_fill;
+      bit [255:0] data;
+      int status;
+      seen_fill = 0;
+      foreach (reads[i]) begin
+        if (reads[i].id == AXI_ID_FILL) begin
+          // fills share one ID, so only the oldest may return
+          if (seen_fill) continue;
+          seen_fill = 1;
+        end
+        if (reads[i].due <= cycle) eligible.push_back(i);
+      end
+      if (eligible.size() == 0) return;
+      r_burst = eligible[$urandom % eligible.size()];
+      status = tb_mem_read(reads[r_burst].addr + 32 * reads[r_burst].sent, data);
+      r.id = reads[r_burst].id;
+      r.data = data;
+      r.last = (reads[r_burst].sent + 1 == reads[r_burst].beats);
+      r.resp = (reads[r_burst].error_beat == reads[r_burst].sent || status == 2) ? 2'b10 :
+          AXI_RESP_OKAY;
+      r_valid = 1;
+    endfunction
+  endclass
+
+  // APB4 DRIVER
+
+  typedef enum int {
+    OP_WRITE,
+    OP_READ,
+    OP_READ_CHECK,
+    OP_WRITE_ERR,
+    OP_READ_ERR,
+    OP_WAIT_IDLE,
+    OP_LOG_STATUS,
+    OP_LOG_HEAD0,
+    OP_LOG_HEAD1,
+    OP_FINAL,
+    OP_PAUSE,
+    OP_RESUME_INTAKE
+  } op_kind_e;
+
+  typedef struct {
+    op_kind_e kind;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [3:0] strb;
+  } apb_op_t;
+
+  class apb_driver;
+    apb_op_t queue[$];
+    apb_op_t current;
+    int phase;  // 0 idle, 1 setup, 2 access
+    apb_req_t req;
+    bit done;
+    logic [31:0] rdata;
+    bit slverr;
+    apb_op_t finished;
+
+    function automatic void reset();
+      queue.delete();
+      phase = 0;
+      req = '0;
+      done = 0;
+    endfunction
+
+    function automatic void push(op_kind_e kind, logic [11:0] addr, logic [31:0] data = 0,
+                                 logic [31:0] mask = '1, logic [3:0] strb = 4'hF);
+      apb_op_t op;
+      op.kind = kind;
+      op.addr = addr;
+      op.data = data;
+      op.mask = mask;
+      op.strb = strb;
+      queue.push_back(op);
+    endfunction
+
+    function automatic void push_front(op_kind_e kind, logic [11:0] addr);
+      apb_op_t op;
+      op = '{kind: kind, addr: addr, data: 0, mask: '1, strb: 4'hF};
+      queue.push_front(op);
+    endfunction
+
+    function automatic bit busy();
+      return phase != 0 || queue.size() > 0;
+    endfunction
+
+    function automatic void tick(apb_rsp_t rsp);
+      done = 0;
+      if (phase == 2 && rsp.pready) begin
+        done = 1;
+        finished = current;
+        rdata = rsp.prdata;
+        slverr = rsp.pslverr;
+        phase = 0;
+        req = '0;
+      end else if (phase == 1) begin
+        phase = 2;
+        req.penable = 1;
+      end
+      if (phase == 0 && !done && queue.size() > 0) begin
+        current = queue.pop_front();
+        phase = 1;
+        req.psel = 1;
+        req.penable = 0;
+        req.paddr = current.addr;
+        req.pwrite = (current.kind == OP_WRITE || current.kind == OP_WRITE_ERR ||
+                      current.kind == OP_PAUSE || current.kind == OP_RESUME_INTAKE);
+        req.pwdata = current.data;
+        req.pstrb = req.pwrite ? current.strb : 4'h0;
+        req.pprot = 3'b000;
+      end
+    endfunction
+  endclass
+
+  // DUT
+
+  logic clk = 0;
+  logic rst_n = 1;
+  logic ray_valid, ray_ready;
+  ray_req_t ray;
+  logic resume_valid, resume_ready;
+  resume_t resume;
+  logic resp_valid, resp_ready;
+  resp_t resp;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  logic irq;
+
+  always #1 clk = ~clk;
+
+  xrt_top u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ray_valid   (ray_valid),
+      .ray_ready   (ray_ready),
+      .ray         (ray),
+      .resume_valid(resume_valid),
+      .resume_ready(resume_ready),
+      .resume      (resume),
+      .resp_valid  (resp_valid),
+      .resp_ready  (resp_ready),
+      .resp        (resp),
+      .axi_req     (axi_req),
+      .axi_rsp     (axi_rsp),
+      .apb_req     (apb_req),
+      .apb_rsp     (apb_rsp),
+      .irq         (irq)
+  );
+
+  // STATE
+
+  shader_model shader;
+  axi_memory memory;
+  apb_driver apb;
+  int num_rays;
+  int resets_left;
+  int reset_points[$];
+  bit setup_done;
+  bit final_done;
+  bit measure;
+  longint last_progress;
+  longint watchdog;
+  longint max_cycles;
+  longint perf_clear_cycle;
+  longint perf_read_cycle;
+  logic [31:0] log_head0;
+  longint dropped_seen;
+  int log_reads_left;
+  bit busy_check_done;
+  logic [31:0] final_values[string];
+  int special_salt;
+  longint paused_at = -1;
+  bit pause_done;
+  bit first_cycle_check;
+
+  function automatic ray_req_t make_ray(int index);
+    ray_req_t r;
+    for (int a = 0; a < 3; a++) begin
+      r.origin[a] = tb_ray_word(index, a);
+      r.dir[a] = tb_ray_word(index, 3 + a);
+    end
+    r.tmin = tb_ray_word(index, 6);
+    r.tmax = tb_ray_word(index, 7);
+    r.flags = 16'(tb_ray_word(index, 8));
+    r.mask = 8'(tb_ray_word(index, 9));
+    r.tlas_root = tb_ray_word(index, 10);
+    r.tag = 16'(tb_ray_word(index, 11));
+    return r;
+  endfunction
+
+  // APB SEQUENCES
+
+  function automatic void program_unit();
+    longint base, limit, spill;
+    base = tb_window_base();
+    limit = tb_window_limit();
+    spill = tb_spill_base();
+    apb.push(OP_WAIT_IDLE, R_STATUS);
+    apb.push(OP_READ_CHECK, R_VERSION, 32'h0001_0000);
+    apb.push(OP_READ_ERR, 12'h100);
+    apb.push(OP_READ_CHECK, R_CTRL, 32'h1);
+    apb.push(OP_READ_CHECK, R_WIN_BASE_LO, 32'h0);
+    apb.push(OP_WRITE, R_WIN_BASE_LO, 32'(base) | 32'h7F);
+    apb.push(OP_WRITE, R_WIN_BASE_HI, 32'(base >> 32));
+    apb.push(OP_WRITE, R_WIN_LIMIT_LO, 32'(limit));
+    apb.push(OP_WRITE, R_WIN_LIMIT_HI, 32'(limit >> 32));
+    apb.push(OP_WRITE, R_SPILL_LO, 32'(spill) | 32'h3FF);
+    apb.push(OP_WRITE, R_SPILL_HI, 32'(spill >> 32));
+    apb.push(OP_READ_CHECK, R_WIN_BASE_LO, 32'(base) & 32'hFFFF_FF80);
+    apb.push(OP_READ_CHECK, R_WIN_BASE_HI, 32'(base >> 32) & 32'hFFFF);
+    apb.push(OP_READ_CHECK, R_WIN_LIMIT_LO, 32'(limit) & 32'hFFFF_FF80);
+    apb.push(OP_READ_CHECK, R_SPILL_LO, 32'(spill) & 32'hFFFF_FC00);
+    // byte lanes: only lane 0 is written
+    apb.push(OP_WRITE, R_VISIT_LIMIT, 32'h00AB_CD55, '1, 4'b0001);
+    apb.push(OP_READ_CHECK, R_VISIT_LIMIT, (32'd4096 & 32'hFFFF_FF00) | 32'h55);
+    apb.push(OP_WRITE, R_VISIT_LIMIT, 32'(tb_visit_limit()));
+    apb.push(OP_READ_CHECK, R_VISIT_LIMIT, 32'(tb_visit_limit()));
+    apb.push(OP_WRITE, R_IRQ_ENABLE, 32'h1);
+    apb.push(OP_WRITE, R_CTRL, 32'h3);
+    apb.push(OP_WRITE, R_PERF_CYCLES, 32'h0);
+    apb.push(OP_FINAL, 12'h0, 32'd1);  // marks the end of the setup
+  endfunction
+
+  function automatic void final_checks();
+    apb.push(OP_WAIT_IDLE, R_STATUS);
+    for (int c = 2; c < 16; c++) apb.push(OP_READ, R_ERR_COUNT + 12'(4 * c));
+    apb.push(OP_READ_CHECK, R_ERR_COUNT, 32'h0);
+    apb.push(OP_READ_CHECK, R_ERR_COUNT + 12'h4, 32'h0);
+    apb.push(OP_LOG_STATUS, R_LOG_STATUS);
+    apb.push(OP_READ, R_PERF_CYCLES);
+    apb.push(OP_READ, R_PERF_ACCEPTED);
+    apb.push(OP_READ, R_PERF_RETIRED);
+    apb.push(OP_READ, R_PERF_BOX);
+    apb.push(OP_READ, R_PERF_TRI);
+    apb.push(OP_READ, R_PERF_XFORM);
+    apb.push(OP_READ, R_PERF_HITS);
+    apb.push(OP_READ, R_PERF_MISSES);
+    apb.push(OP_FINAL, 12'h0, 32'd2);
+  endfunction
+
+  function automatic void apb_done();
+    apb_op_t op;
+    op = apb.finished;
+    case (op.kind)
+      OP_WRITE: if (apb.slverr) fail($sformatf("APB write to %h got PSLVERR", op.addr));
+      OP_WRITE_ERR: if (!apb.slverr) fail($sformatf("APB write to %h while busy was taken", op.addr));
+      OP_READ_ERR:
+      if (!apb.slverr || apb.rdata != 0)
+        fail($sformatf("APB read of unmapped %h: PSLVERR %0d data %h", op.addr, apb.slverr,
+                       apb.rdata));
+      OP_READ_CHECK: begin
+        if (apb.slverr) fail($sformatf("APB read of %h got PSLVERR", op.addr));
+        if ((apb.rdata & op.mask) != (op.data & op.mask))
+          fail($sformatf("register %h reads %h, expected %h", op.addr, apb.rdata, op.data));
+      end
+      OP_READ: begin
+        if (apb.slverr) fail($sformatf("APB read of %h got PSLVERR", op.addr));
+        final_values[$sformatf("%h", op.addr)] = apb.rdata;
+        if (op.addr == R_PERF_CYCLES) perf_read_cycle = cycle;
+      end
+      OP_WAIT_IDLE: if (!apb.rdata[0]) apb.push_front(OP_WAIT_IDLE, R_STATUS);
+      OP_LOG_STATUS: begin
+        int entries;
+        entries = int'(apb.rdata[5:0]);
+        dropped_seen = longint'(apb.rdata[31:16]);
+        if (entries > 0 && irq !== 1'b1) fail("irq low with entries in the error log");
+        if (entries > 32) fail($sformatf("LOG_STATUS shows %0d entries", entries));
+        for (int k = 0; k < entries; k++) begin
+          apb.push_front(OP_LOG_HEAD1, R_LOG_HEAD1);
+          apb.push_front(OP_LOG_HEAD0, R_LOG_HEAD0);
+        end
+        log_reads_left = entries;
+      end
+      OP_LOG_HEAD0: begin
+        log_head0 = apb.rdata;
+        if (!apb.rdata[31]) fail("LOG_HEAD0 not valid while entries are counted");
+      end
+      OP_LOG_HEAD1: begin
+        void'(tb_log_entry(int'(log_head0[27:24]), int'(log_head0[23:16]), int'(log_head0[15:0]),
+                           apb.rdata));
+        log_reads_left--;
+      end
+      OP_PAUSE: begin
+        if (apb.slverr) fail("CTRL write got PSLVERR");
+        paused_at = cycle;
+      end
+      OP_RESUME_INTAKE: begin
+        if (apb.slverr) fail("CTRL write got PSLVERR");
+        paused_at = -1;
+      end
+      OP_FINAL: begin
+        if (op.data == 1) begin
+          setup_done = 1;
+          perf_clear_cycle = cycle;
+          shader.released = 1;
+        end else begin
+          final_done = 1;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void compare_final();
+    longint box, tri_lines, xform, accepted;
+    for (int c = 2; c < 16; c++) begin
+      longint got, want;
+      got = longint'(final_values[$sformatf("%h", R_ERR_COUNT + 12'(4 * c))]);
+      want = tb_expected_count(c);
+      if (got != want) fail($sformatf("ERR_COUNT[%0d] is %0d, model expects %0d", c, got, want));
+    end
+    if (longint'(tb_events_left()) != dropped_seen)
+      fail($sformatf("%0d expected events never logged, %0d dropped", tb_events_left(),
+                     dropped_seen));
+    if (tb_events_left() != 0 && dropped_seen == 0) tb_list_events(10);
+    box = longint'(final_values[$sformatf("%h", R_PERF_BOX)]);
+    tri_lines = longint'(final_values[$sformatf("%h", R_PERF_TRI)]);
+    xform = longint'(final_values[$sformatf("%h", R_PERF_XFORM)]);
+    accepted = longint'(final_values[$sformatf("%h", R_PERF_ACCEPTED)]);
+    if (box != tb_expected_visits(0))
+      fail($sformatf("PERF_VISITS_BOX %0d, model %0d", box, tb_expected_visits(0)));
+    if (tri_lines != tb_expected_visits(1) + tb_expected_rereads())
+      fail($sformatf("PERF_VISITS_TRI %0d, model %0d plus %0d re-reads", tri_lines,
+                     tb_expected_visits(1), tb_expected_rereads()));
+    if (xform != tb_expected_visits(2))
+      fail($sformatf("PERF_VISITS_XFORM %0d, model %0d", xform, tb_expected_visits(2)));
+    if (accepted != tb_accepted_good() && accepted != tb_accepted_all())
+      fail($sformatf("PERF_RAYS_ACCEPTED %0d, model %0d good of %0d", accepted,
+                     tb_accepted_good(), tb_accepted_all()));
+    if (longint'(final_values[$sformatf("%h", R_PERF_RETIRED)]) != tb_finals())
+      fail($sformatf("PERF_RAYS_RETIRED %0d, %0d final responses",
+                     final_values[$sformatf("%h", R_PERF_RETIRED)], tb_finals()));
+    if (longint'(final_values[$sformatf("%h", R_PERF_HITS)]) +
+        longint'(final_values[$sformatf("%h", R_PERF_MISSES)]) < box + tri_lines + xform)
+      fail("cache lookups fewer than delivered lines");
+    if (longint'(final_values[$sformatf("%h", R_PERF_MISSES)]) < memory.node_reads - 0)
+      fail($sformatf("PERF_CACHE_MISSES %0d below %0d node reads",
+                     final_values[$sformatf("%h", R_PERF_MISSES)], memory.node_reads));
+    if (irq !== 1'b0) fail("irq high with an empty error log");
+    begin
+      longint counted, elapsed;
+      counted = longint'(final_values[$sformatf("%h", R_PERF_CYCLES)]);
+      elapsed = perf_read_cycle - perf_clear_cycle;
+      if (counted < elapsed - 4 || counted > elapsed + 4)
+        fail($sformatf("PERF_CYCLES %0d, %0d cycles since its clear", counted, elapsed));
+    end
+    $display("visits box %0d tri %0d xform %0d, cache hits %0d misses %0d, node reads %0d, fills %0d, spills %0d",
+             box, tri_lines, xform, final_values[$sformatf("%h", R_PERF_HITS)],
+             final_values[$sformatf("%h", R_PERF_MISSES)], memory.node_reads, memory.fill_reads,
+             memory.spill_writes);
+    $display("triangle candidates resumed %0d, their line read again from memory %0d",
+             tb_resumed_triangles(), tb_reread_after_resume());
+    if (tb_reread_after_resume() < longint'(tb_cfg("expect_min_reread", 0)))
+      fail($sformatf("only %0d resumed candidates found their line evicted", tb_reread_after_resume()));
+    if (measure) begin
+      longint cycles;
+      cycles = shader.last_response - shader.first_request + 1;
+      $display("MEASURE visits %0d cycles %0d visits_per_cycle %0.3f good_rays %0d rays_per_kcycle %0.2f",
+               box + tri_lines + xform, cycles, real'(box + tri_lines + xform) / real'(cycles),
+               tb_accepted_case_good(), 1000.0 * real'(tb_accepted_case_good()) / real'(cycles));
+    end
+  endfunction
+
+  // RESET
+
+  task automatic do_reset(int hold);
+    // assert between edges, released on a falling edge
+    #0.4 rst_n = 0;
+    tb_reset();
+    shader.reset();
+    memory.reset();
+    apb.reset();
+    setup_done = 0;
+    ray_valid <= 0;
+    resume_valid <= 0;
+    resp_ready <= 0;
+    axi_rsp <= '0;
+    apb_req <= '0;
+    repeat (hold) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+
+    // first cycle after reset: every input port is used
+    @(posedge clk);
+    cycle++;
+    shader.special_pending = tb_special_ray(special_salt++);
+    shader.index = shader.special_pending;
+    shader.valid = 1;
+    ray <= make_ray(shader.index);
+    ray_valid <= 1;
+    begin
+      shader_model::resume_entry_t bogus;
+      bogus.due = cycle;
+      bogus.handle = int'($urandom % 4096);
+      bogus.cmd = int'($urandom % 4);
+      bogus.t = 32'h3F80_0000;
+      bogus.dup = 1;
+      bogus.tag = -1;
+      shader.current = bogus;
+      shader.resume_valid = 1;
+      resume.handle <= handle_t'(bogus.handle);
+      resume.cmd <= resume_cmd_e'(bogus.cmd);
+      resume.t <= bogus.t;
+      resume_valid <= 1;
+    end
+    resp_ready <= 1;
+    shader.resp_ready = 1;
+    apb.push(OP_WRITE, R_IRQ_ENABLE, 32'h1);
+    program_unit();
+    apb.tick('0);
+    apb_req <= apb.req;
+    first_cycle_check = 1;
+  endtask
+
+  // MAIN LOOP
+
+  initial begin
+    string case_path;
+    int seed;
+    if (!$value$plusargs("case=%s", case_path)) begin
+      $display("ERROR: no +case=FILE");
+      $display("TEST FAILED");
+      $finish;
+    end
+    // a real falling edge, so the asynchronous reset acts before the first clock
+    #0.2 rst_n = 0;
+    num_rays = tb_init(case_path);
+    if (num_rays < 0) begin
+      $display("TEST FAILED");
+      $finish;
+    end
+    seed = int'(tb_cfg("seed", 1));
+    void'($urandom(seed));
+    shader = new(num_rays);
+    memory = new();
+    apb = new();
+    watchdog = longint'(tb_cfg("watchdog", 40000));
+    max_cycles = longint'(tb_cfg("max_cycles", 3000000));
+    measure = tb_cfg("measure", 0) != 0;
+    resets_left = int'(tb_cfg("resets", 0));
+    for (int k = 1; k <= resets_left; k++) reset_points.push_back(num_rays * k / (resets_left + 2));
+
+    ray_valid = 0;
+    resume_valid = 0;
+    resp_ready = 0;
+    axi_rsp = '0;
+    apb_req = '0;
+    ray = '0;
+    resume = '0;
+    repeat (3) @(posedge clk);
+    do_reset(4);
+    last_progress = cycle;
+
+    while (!final_done) begin
+      bit ray_fire, resume_fire, resp_fire;
+      resp_t resp_seen;
+      @(posedge clk);
+      cycle++;
+
+      if (first_cycle_check) begin
+        first_cycle_check = 0;
+        if (!ray_ready || !resume_ready) fail("a port is not ready in the first cycle after reset");
+      end
+
+      ray_fire = ray_valid && ray_ready;
+      resume_fire = resume_valid && resume_ready;
+      resp_fire = resp_valid && resp_ready;
+      resp_seen = resp;
+      if (ray_fire || resp_fire || (axi_rsp.r_valid && axi_req.r_ready)) last_progress = cycle;
+
+      shader.ray_tick(ray_fire);
+      shader.resume_tick(resume_fire);
+      shader.resp_tick(resp_fire, resp_seen);
+      memory.tick(axi_req);
+      apb.tick(apb_rsp);
+      if (apb.done) apb_done();
+
+      // mid-traffic reset
+      if (reset_points.size() > 0 && shader.next_ray >= reset_points[0] && setup_done) begin
+        void'(reset_points.pop_front());
+        $display("reset at cycle %0d with %0d rays in flight", cycle, tb_in_flight());
+        do_reset(1 + int'($urandom % 6));
+        last_progress = cycle;
+        continue;
+      end
+
+      // log drain and a busy register write
+      if (setup_done && !apb.busy() && cycle % 256 == 0) apb.push(OP_LOG_STATUS, R_LOG_STATUS);
+      if (setup_done && !busy_check_done && tb_in_flight() > 16 && !apb.busy()) begin
+        busy_check_done = 1;
+        apb.push(OP_WRITE_ERR, R_WIN_BASE_LO, 32'h0);
+        apb.push(OP_READ_CHECK, R_WIN_BASE_LO, 32'(tb_window_base()) & 32'hFFFF_FF80);
+        apb.push(OP_WRITE_ERR, R_CTRL, 32'h3);
+      end
+
+      // ENABLE low stops the intake, accepted rays still finish
+      if (paused_at >= 0 && ray_fire && cycle > paused_at + 1)
+        fail("a ray was accepted while CTRL.ENABLE was low");
+      if (setup_done && !pause_done && tb_cfg("pause_intake", 0) != 0 &&
+          shader.next_ray >= num_rays / 2 && !apb.busy()) begin
+        pause_done = 1;
+        apb.push(OP_PAUSE, R_CTRL, 32'h0);
+      end
+      if (paused_at >= 0 && cycle >= paused_at + 600 && !apb.busy())
+        apb.push(OP_RESUME_INTAKE, R_CTRL, 32'h1);
+
+      // end of run
+      if (setup_done && shader.next_ray >= num_rays && !shader.valid && tb_in_flight() == 0 &&
+          shader.queue.size() == 0 && !shader.resume_valid && !apb.busy() && final_values.size() == 0)
+        final_checks();
+
+      if (cycle - last_progress > watchdog) begin
+        fail($sformatf("no progress for %0d cycles, %0d rays in flight", watchdog, tb_in_flight()));
+        break;
+      end
+      if (cycle > max_cycles) begin
+        fail("cycle limit reached");
+        break;
+      end
+
+      // drive
+      ray_valid <= shader.valid;
+      if (shader.valid) ray <= make_ray(shader.index);
+      resume_valid <= shader.resume_valid;
+      resume.handle <= handle_t'(shader.current.handle);
+      resume.cmd <= resume_cmd_e'(shader.current.cmd);
+      resume.t <= shader.current.t;
+      resp_ready <= shader.resp_ready;
+      apb_req <= apb.req;
+      axi_rsp.ar_ready <= memory.ar_ready;
+      axi_rsp.aw_ready <= memory.aw_ready;
+      axi_rsp.w_ready <= memory.w_ready;
+      axi_rsp.r_valid <= memory.r_valid;
+      axi_rsp.r <= memory.r;
+      axi_rsp.b_valid <= memory.b_valid;
+      axi_rsp.b <= memory.b;
+    end
+
+    if (final_done) compare_final();
+    tb_summary();
+    errors += tb_errors();
+    $display("cycles %0d, errors %0d", cycle, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

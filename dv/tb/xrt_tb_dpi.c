@@ -1,0 +1,452 @@
+#include "svdpi.h"
+#include "xrt_scene.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define MAX_CANDS 64
+#define MAX_SPECIAL 256
+
+typedef struct {
+  int state;  /* 0 not sent, 1 in flight, 2 done, 3 abandoned by a reset */
+  int num_cands;
+  int next;
+  int slot;
+  xrt_resp_t cands[MAX_CANDS];
+  xrt_resp_t final;
+  uint32_t visits[3];
+  uint32_t rereads;
+} expect_t;
+
+typedef struct {
+  int code;
+  int tag;  /* -1 when the log entry's tag is not predicted */
+  uint32_t info;
+} event_t;
+
+static xrt_cfg_t cfg;
+static xrt_scene_t scene;
+static xrt_rayset_t rays;
+static xrt_env_t env;
+static uint32_t seed;
+static expect_t *expect;
+static int num_rays;
+static int num_special;
+static xrt_ray_t special[MAX_SPECIAL];
+static uint8_t *visited_lines;
+static uint64_t window_bytes;
+
+static event_t *events;
+static int num_events, cap_events;
+static long expected_count[16];
+static long expected_visits[3], expected_rereads, accepted_good, accepted_all, finals_since_reset;
+static long accepted_case_good;  /* good rays of the case file, for measurements */
+static int last_seq[256];
+static long errors_reported;
+
+/* Triangle candidates resumed, waiting to see their line read again */
+#define MAX_AWAIT 1024
+static struct {
+  int tag;
+  uint32_t line;
+} await_list[MAX_AWAIT];
+static int num_await;
+static long resumed_triangles, reread_after_resume;
+
+static void note(const char *format, ...) __attribute__((format(printf, 1, 2)));
+static void note(const char *format, ...)
+{
+  va_list args;
+  va_start(args, format);
+  fprintf(stdout, "ERROR: ");
+  vfprintf(stdout, format, args);
+  fprintf(stdout, "\n");
+  va_end(args);
+  errors_reported++;
+}
+
+static void on_visit(void *context, int kind, uint32_t line, int reread)
+{
+  (void)context;
+  (void)kind;
+  (void)reread;
+  if ((uint64_t)line * 128 < window_bytes)
+    visited_lines[line] = 1;
+}
+
+static const xrt_ray_t *ray_of(int index)
+{
+  return index < num_rays ? &rays.rays[index] : &special[index - num_rays];
+}
+
+/* SETUP */
+
+int tb_init(const char *path)
+{
+  if (xrt_cfg_load(&cfg, path)) {
+    fprintf(stdout, "ERROR: cannot read case file %s\n", path);
+    return -1;
+  }
+  xrt_scene_build(&scene, &cfg);
+  xrt_rays_build(&rays, &scene, &cfg);
+  xrt_scene_env(&env, &scene, &cfg);
+  seed = (uint32_t)xrt_cfg_num(&cfg, "seed", 1);
+  num_rays = rays.count;
+  if (num_rays + MAX_SPECIAL > 65536) {
+    fprintf(stdout, "ERROR: too many rays for 16-bit tags\n");
+    return -1;
+  }
+  expect = calloc(num_rays + MAX_SPECIAL, sizeof *expect);
+  window_bytes = scene.window_limit - scene.window_base;
+  visited_lines = calloc(window_bytes / 128 + 1, 1);
+  for (int i = 0; i < 256; i++)
+    last_seq[i] = -1;
+  printf("case %s: %d rays, window 0x%llx..0x%llx, spill 0x%llx, %d triangles, %d instances\n",
+         path, num_rays, (unsigned long long)scene.window_base,
+         (unsigned long long)scene.window_limit, (unsigned long long)scene.spill_base,
+         scene.num_triangles, scene.num_instances);
+  return num_rays;
+}
+
+double tb_cfg(const char *key, double fallback) { return xrt_cfg_num(&cfg, key, fallback); }
+
+long long tb_window_base(void) { return (long long)scene.window_base; }
+long long tb_window_limit(void) { return (long long)scene.window_limit; }
+long long tb_spill_base(void) { return (long long)scene.spill_base; }
+int tb_visit_limit(void) { return (int)env.visit_limit; }
+
+/* A ray with a procedural root needs no memory, so it can run before the
+   window is programmed. */
+int tb_special_ray(int salt)
+{
+  if (num_special == MAX_SPECIAL)
+    return -1;
+  int index = num_rays + num_special;
+  xrt_ray_t *ray = &special[num_special++];
+  memset(ray, 0, sizeof *ray);
+  ray->origin[0] = 1.0f;
+  ray->origin[1] = -2.0f;
+  ray->origin[2] = 0.5f;
+  ray->dir[0] = 0.25f;
+  ray->dir[1] = 1.0f;
+  ray->dir[2] = -0.0f;
+  ray->tmax = (salt & 1) ? 100.0f : xrt_f32(0x7F800000u);
+  ray->mask = 0xFF;
+  ray->flags = (salt & 2) ? XRT_RF_TERMINATE_ON_FIRST_HIT : 0;
+  ray->tlas_root = (2u << 30) | (0x1234u + (uint32_t)salt);
+  ray->tag = (uint16_t)index;
+  return index;
+}
+
+unsigned int tb_ray_word(int index, int field)
+{
+  const xrt_ray_t *ray = ray_of(index);
+  switch (field) {
+  case 0: case 1: case 2: return xrt_bits(ray->origin[field]);
+  case 3: case 4: case 5: return xrt_bits(ray->dir[field - 3]);
+  case 6: return xrt_bits(ray->tmin);
+  case 7: return xrt_bits(ray->tmax);
+  case 8: return ray->flags;
+  case 9: return ray->mask;
+  case 10: return ray->tlas_root;
+  default: return ray->tag;
+  }
+}
+
+/* EXPECTATIONS */
+
+static void add_event(int code, int tag, uint32_t info)
+{
+  if (num_events == cap_events) {
+    cap_events = cap_events ? 2 * cap_events : 1024;
+    events = realloc(events, cap_events * sizeof *events);
+  }
+  events[num_events].code = code;
+  events[num_events].tag = tag;
+  events[num_events].info = info;
+  num_events++;
+  expected_count[code]++;
+}
+
+int tb_ray_accepted(int index)
+{
+  expect_t *e = &expect[index];
+  const xrt_ray_t *ray = ray_of(index);
+  if (e->state == 1) {
+    note("ray tag %d accepted twice", index);
+    return 0;
+  }
+  static xrt_walk_t walk;
+  walk.on_visit = on_visit;
+  walk.visit_context = NULL;
+  memset(e, 0, sizeof *e);
+  e->num_cands = xrt_walk_ray(&walk, &env, ray, seed, e->cands, MAX_CANDS, &e->final);
+  if (e->num_cands > MAX_CANDS) {
+    note("ray tag %d has more candidates than the testbench keeps", index);
+    e->num_cands = MAX_CANDS;
+  }
+  if (walk.self_check_errors)
+    note("ray tag %d: reference model self-check failed", index);
+  e->state = 1;
+  e->slot = -1;
+  for (int k = 0; k < 3; k++) {
+    e->visits[k] = walk.visit_count[k];
+    expected_visits[k] += walk.visit_count[k];
+  }
+  e->rereads = walk.rereads;
+  expected_rereads += walk.rereads;
+  accepted_all++;
+  if (!xrt_intake_status(ray)) {
+    accepted_good++;
+    if (index < num_rays)
+      accepted_case_good++;
+  }
+  for (int i = 0; i < walk.num_events; i++)
+    add_event(walk.events[i].code, ray->tag, walk.events[i].info);
+  return e->num_cands;
+}
+
+void tb_expect_bad_resume(int handle, int cmd)
+{
+  add_event(XRT_BAD_RESUME, -1, ((uint32_t)(handle & 0xFFF) << 2) | (uint32_t)(cmd & 3));
+}
+
+void tb_reset(void)
+{
+  for (int i = 0; i < num_rays + num_special; i++)
+    if (expect[i].state == 1)
+      expect[i].state = 3;
+  num_events = 0;
+  memset(expected_count, 0, sizeof expected_count);
+  memset(expected_visits, 0, sizeof expected_visits);
+  expected_rereads = accepted_good = accepted_all = finals_since_reset = accepted_case_good = 0;
+  for (int i = 0; i < 256; i++)
+    last_seq[i] = -1;
+}
+
+
+static int compare_fields(int tag, const char *what, const xrt_hit_t *want, uint32_t t,
+                          uint32_t u, uint32_t v, uint32_t prim_id, int prim_kind, int front,
+                          int inst_valid, uint32_t inst_id, uint32_t user_id)
+{
+  int bad = 0;
+  if (xrt_bits(want->t) != t || xrt_bits(want->u) != u || xrt_bits(want->v) != v ||
+      want->prim_id != prim_id || want->prim_kind != prim_kind || want->front_face != front ||
+      want->inst_valid != inst_valid || want->inst_id != inst_id || want->user_id != user_id)
+    bad = 1;
+  if (bad)
+    note("tag %d %s fields: expected t=%08x u=%08x v=%08x prim=%08x kind=%d front=%d inst=%d/%08x "
+         "user=%06x, got t=%08x u=%08x v=%08x prim=%08x kind=%d front=%d inst=%d/%08x user=%06x",
+         tag, what, xrt_bits(want->t), xrt_bits(want->u), xrt_bits(want->v), want->prim_id,
+         want->prim_kind, want->front_face, want->inst_valid, want->inst_id, want->user_id, t, u,
+         v, prim_id, prim_kind, front, inst_valid, inst_id, user_id);
+  return bad;
+}
+
+/* Returns 1 for a final response of a known ray, 0 otherwise. */
+int tb_check_resp(int kind, int tag, int slot, int seq, int status, int hit, unsigned int t,
+                  unsigned int u, unsigned int v, unsigned int prim_id, int prim_kind, int front,
+                  int inst_valid, unsigned int inst_id, unsigned int user_id, int *cmd,
+                  unsigned int *t_cmd, int *handle_out)
+{
+  *cmd = XRT_CMD_IGNORE;
+  *t_cmd = 0;
+  *handle_out = ((slot & 0xFF) << 4) | (seq & 0xF);
+  if (tag >= num_rays + num_special || expect[tag].state != 1) {
+    note("response kind %d for tag %d, which has no ray in flight (state %d)", kind, tag,
+         tag < num_rays + num_special ? expect[tag].state : -1);
+    return 0;
+  }
+  expect_t *e = &expect[tag];
+  for (int i = 0; i < num_await; i++)
+    if (await_list[i].tag == tag)
+      await_list[i--] = await_list[--num_await];
+  if (kind) {
+    if (e->slot >= 0 && e->slot != slot)
+      note("tag %d candidate from slot %d, earlier from slot %d", tag, slot, e->slot);
+    e->slot = slot;
+    if (last_seq[slot & 0xFF] >= 0 && seq != ((last_seq[slot & 0xFF] + 1) & 15))
+      note("tag %d slot %d candidate sequence %d after %d", tag, slot, seq, last_seq[slot & 0xFF]);
+    last_seq[slot & 0xFF] = seq;
+    if (e->next >= e->num_cands) {
+      note("tag %d: unexpected candidate %d (model has %d), prim %08x kind %d t=%08x", tag,
+           e->next, e->num_cands, prim_id, prim_kind, t);
+      return 0;
+    }
+    const xrt_resp_t *want = &e->cands[e->next];
+    char what[32];
+    snprintf(what, sizeof what, "candidate %d", e->next);
+    if (!hit)
+      note("tag %d candidate with hit = 0", tag);
+    compare_fields(tag, what, &want->fields, t, u, v, prim_id, prim_kind, front, inst_valid,
+                   inst_id, user_id);
+    float procedural_t;
+    xrt_policy(seed, (uint16_t)tag, e->next, want->fields.prim_kind, want->fields.prim_id,
+               want->fields.t, cmd, &procedural_t);
+    *t_cmd = xrt_bits(procedural_t);
+    e->next++;
+    return 0;
+  }
+
+  const xrt_resp_t *want = &e->final;
+  if (e->next != e->num_cands)
+    note("tag %d: final response after %d of %d candidates", tag, e->next, e->num_cands);
+  if (status != want->status)
+    note("tag %d: status %s, expected %s", tag, xrt_status_name(status),
+         xrt_status_name(want->status));
+  if (hit != want->hit)
+    note("tag %d: hit %d, expected %d", tag, hit, want->hit);
+  compare_fields(tag, "final", &want->fields, t, u, v, prim_id, prim_kind, front, inst_valid,
+                 inst_id, user_id);
+  if (want->status >= XRT_BAD_ORIGIN && want->status <= XRT_MASK_ZERO && (slot || seq))
+    note("tag %d retired at intake with handle %d/%d", tag, slot, seq);
+  if (e->slot >= 0 && slot != e->slot)
+    note("tag %d final from slot %d, candidates from slot %d", tag, slot, e->slot);
+  e->state = 2;
+  finals_since_reset++;
+  return 1;
+}
+
+int tb_ray_state(int index) { return expect[index].state; }
+int tb_ray_status(int index) { return expect[index].final.status; }
+
+int tb_in_flight(void)
+{
+  int count = 0;
+  for (int i = 0; i < num_rays + num_special; i++)
+    if (expect[i].state == 1)
+      count++;
+  return count;
+}
+
+/* A resume of a triangle candidate was accepted: the walk reads its line again */
+void tb_resume_sent(int tag)
+{
+  if (tag < 0 || tag >= num_rays + num_special || expect[tag].state != 1 || expect[tag].next == 0)
+    return;
+  const xrt_resp_t *cand = &expect[tag].cands[expect[tag].next - 1];
+  if (cand->fields.prim_kind || num_await == MAX_AWAIT)
+    return;
+  resumed_triangles++;
+  await_list[num_await].tag = tag;
+  await_list[num_await].line = cand->line;
+  num_await++;
+}
+
+void tb_node_read(long long address)
+{
+  uint32_t line = (uint32_t)(((uint64_t)address - scene.window_base) / 128);
+  for (int i = 0; i < num_await; i++)
+    if (await_list[i].line == line) {
+      reread_after_resume++;
+      await_list[i--] = await_list[--num_await];
+    }
+}
+
+long long tb_resumed_triangles(void) { return resumed_triangles; }
+long long tb_reread_after_resume(void) { return reread_after_resume; }
+
+/* MEMORY */
+
+static int in_spill(uint64_t addr, int bytes)
+{
+  return addr >= scene.spill_base && addr + bytes <= scene.spill_base + 256 * 1024;
+}
+
+int tb_mem_read(long long address, svBitVecVal *data)
+{
+  uint64_t addr = (uint64_t)address;
+  memset(data, 0, 32);
+  if (addr < scene.window_base || addr + 32 > scene.window_limit)
+    return 2;
+  uint64_t offset = addr - scene.window_base;
+  memcpy(data, scene.image + offset, 32);
+  if (!in_spill(addr, 32) && xrt_scene_line_error(&scene, (uint32_t)(offset / 128)))
+    return 1;
+  return 0;
+}
+
+int tb_mem_write(long long address, const svBitVecVal *data, unsigned int strobe)
+{
+  uint64_t addr = (uint64_t)address;
+  if (!in_spill(addr, 32))
+    return 1;
+  uint8_t bytes[32];
+  memcpy(bytes, data, 32);
+  for (int i = 0; i < 32; i++)
+    if (strobe & (1u << i))
+      scene.image[addr - scene.window_base + i] = bytes[i];
+  return 0;
+}
+
+/* A node read of a line that no accepted ray visits in the model */
+int tb_line_expected(long long address)
+{
+  uint64_t offset = (uint64_t)address - scene.window_base;
+  if ((uint64_t)address < scene.window_base || offset >= window_bytes)
+    return 0;
+  return visited_lines[offset / 128];
+}
+
+int tb_line_error(long long address)
+{
+  uint64_t offset = (uint64_t)address - scene.window_base;
+  return xrt_scene_line_error(&scene, (uint32_t)(offset / 128));
+}
+
+/* ERROR LOG AND COUNTERS */
+
+int tb_log_entry(int code, int slot, int tag, unsigned int info)
+{
+  for (int i = 0; i < num_events; i++) {
+    event_t *e = &events[i];
+    if (e->code == code && e->info == info && (e->tag < 0 || e->tag == tag)) {
+      if (code >= XRT_BAD_ORIGIN && code <= XRT_MASK_ZERO && slot != 0)
+        note("log entry %s tag %d with slot %d", xrt_status_name(code), tag, slot);
+      *e = events[--num_events];
+      return 0;
+    }
+  }
+  note("log entry code %s slot %d tag %d info %08x matches no expected event",
+       xrt_status_name(code), slot, tag, info);
+  return 1;
+}
+
+int tb_events_left(void) { return num_events; }
+long long tb_expected_count(int code) { return expected_count[code & 15]; }
+long long tb_expected_visits(int kind) { return expected_visits[kind]; }
+long long tb_expected_rereads(void) { return expected_rereads; }
+long long tb_accepted_good(void) { return accepted_good; }
+long long tb_accepted_all(void) { return accepted_all; }
+long long tb_accepted_case_good(void) { return accepted_case_good; }
+long long tb_finals(void) { return finals_since_reset; }
+long long tb_errors(void) { return errors_reported; }
+
+void tb_list_events(int limit)
+{
+  for (int i = 0; i < num_events && i < limit; i++)
+    printf("  unlogged event %s tag %d info %08x\n", xrt_status_name(events[i].code),
+           events[i].tag, events[i].info);
+}
+
+void tb_summary(void)
+{
+  long status[16] = {0}, done = 0, abandoned = 0, unsent = 0;
+  for (int i = 0; i < num_rays + num_special; i++) {
+    if (expect[i].state == 2) {
+      done++;
+      status[expect[i].final.status]++;
+    } else if (expect[i].state == 3) {
+      abandoned++;
+    } else if (expect[i].state == 0 && i < num_rays) {
+      unsent++;
+    }
+  }
+  printf("rays done %ld, abandoned by reset %ld, never sent %ld:", done, abandoned, unsent);
+  for (int code = 0; code < 16; code++)
+    if (status[code])
+      printf(" %s=%ld", xrt_status_name(code), status[code]);
+  printf("\n");
+}
