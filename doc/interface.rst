@@ -307,7 +307,8 @@ zero and exponent 1023 is infinity or NaN. XF has no subnormals. Results are
 rounded to nearest even to 24 bits. A rounded magnitude of 2^512 or more
 becomes infinity, and a rounded magnitude below 2^-510 becomes a zero of the
 result's sign. Every NaN result is the quiet NaN. Conversion from FP32 to XF
-is exact for every FP32 value, subnormals included. Conversion from XF to
+is exact for every FP32 value, subnormals included. An exact cancellation in
+an XF sum gives +0, as in IEEE arithmetic. Conversion from XF to
 FP32 rounds to nearest even with FP32's subnormals and overflow.
 
 We write ``+``, ``-`` and ``x`` for FP32 operations, ``X(a)`` for the exact
@@ -507,7 +508,9 @@ Candidates and resume
 ~~~~~~~~~~~~~~~~~~~~~
 
 A candidate response carries a handle made of the slot and a 4-bit sequence
-number that the slot increments for every candidate. The ray waits from the
+number. Each slot's number is zero after reset and is incremented (modulo 16)
+for every candidate of the slot, before it is sent, so the first candidate of
+a slot after reset carries 1. Slot reuse does not reset it. The ray waits from the
 cycle the shader accepts the candidate. A resume command whose slot is not
 waiting, or whose sequence number differs from the last candidate's, is
 dropped and logged as BAD_RESUME. That includes a second command for the same
@@ -530,7 +533,9 @@ ignore and end ends the ray without a commit. A commit of a ray that
 terminates on first hit ends it with HIT.
 
 After a triangle candidate the walk continues with the rest of its line,
-then the rest of the leaf. After a procedural candidate it pops.
+then the rest of the leaf. Reading the line again for the rest of it is not a
+new visit for VISIT_LIMIT, but PERF_VISITS_TRI counts the delivery. A line
+with no triangle left is not read again. After a procedural candidate it pops.
 
 Final responses and slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~

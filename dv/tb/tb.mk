@@ -1,4 +1,4 @@
-TB_BUILD ?= build/tb
+TB_BUILD ?= $(or $(BUILD),build)/tb
 TB_RTL_F ?= rtl/xrt_top.f
 TB_MACROS_F ?= rtl/xrt_macros_sim.f
 TB_CASES_DIR := dv/tests/cases
