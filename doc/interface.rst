@@ -622,7 +622,7 @@ Address      Name                Access        Reset      Fields
 0x084        LOG_HEAD0           ro            0          31 valid, 27:24 code, 23:16 slot, 15:0 tag
 0x088        LOG_HEAD1           ro, pop       0          info of the head entry, a read pops it
 0x0C0        PERF_CYCLES         ro, wc        0          cycles since the last clear
-0x0C4        PERF_RAYS_ACCEPTED  ro, wc        0          rays accepted
+0x0C4        PERF_RAYS_ACCEPTED  ro, wc        0          ray requests accepted, bad ones included
 0x0C8        PERF_RAYS_RETIRED   ro, wc        0          final responses accepted by the shader
 0x0CC        PERF_VISITS_BOX     ro, wc        0          node lines delivered to the box pipeline
 0x0D0        PERF_VISITS_TRI     ro, wc        0          triangle lines delivered
