@@ -571,6 +571,17 @@ have a node read in flight. A read error on a dropped block is only logged.
 A spill write error ends the ray with AXI_WRITE at its next step, or is only
 logged if the ray has ended.
 
+Every AXI error response of the stack gives exactly one ending or one log
+entry. It is logged, and ends nothing, when the ray has already ended, when
+the read was a dropped refill, when the ray already has a recorded fault, or
+when the ray ends for another reason before the fault is acted on. The log
+entry carries bits 31:0 of the block address. A ray that the stack ends with
+WINDOW or AXI_READ has info 0 in its log entry. The window is checked per
+32-byte block, and a block outside it is never requested. A fill that still
+waits for write responses when its ray ends is cancelled. A refill whose
+half is claimed before it is issued is still issued and dropped on
+arrival.
+
 Where requests meet
 -------------------
 

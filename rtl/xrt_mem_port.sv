@@ -242,11 +242,11 @@ module xrt_mem_port
 
   logic [CountW-1:0] reads_open;
   logic [CountW-1:0] writes_open;
-  logic read_in;
+  logic [1:0] read_in;  // a node read and a fill can be accepted in one cycle
   logic read_done;
   logic write_in;
 
-  assign read_in   = (node_ar_valid && node_ar_ready) || (fill_ar_valid && fill_ar_ready);
+  assign read_in   = 2'(node_ar_valid && node_ar_ready) + 2'(fill_ar_valid && fill_ar_ready);
   assign read_done = r_fire && axi_rsp.r.last;
   assign write_in  = spill_valid && spill_ready;
 
@@ -341,7 +341,7 @@ module xrt_mem_port
     b_fire |-> aw_open != '0 && axi_rsp.b.id == AXI_ID_SPILL);
   counts_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(reads_open == '0 && read_done && !read_in) && !(writes_open == '0 && b_fire && !write_in));
+    !(reads_open == '0 && read_done && (read_in == '0)) && !(writes_open == '0 && b_fire && !write_in));
 `endif
 
 endmodule

@@ -68,6 +68,7 @@ package xrt_pkg;
   localparam int LINE_W = 30;  // window-relative 128-byte line number
   localparam int ADDR_W = 48;
   localparam int DEPTH_W = 9;  // stack depth 0..256
+  localparam int BLOCK_W = 5;  // spill block of eight entries within a slot's 1 KB
   localparam int VISIT_W = 24;
   localparam int INST_W = 30;  // instance index, window offset in 64-byte units
   localparam int USER_W = 24;
@@ -480,21 +481,48 @@ package xrt_pkg;
     logic first;  // first visit of a new ray, assigns its age
   } sched_push_t;
 
-  // Stack operation on one ray's ring: pushes in order push[0] first, then
-  // the pop. Traversal control owns depth and boundary and checks room.
+  // Stack operation on one ray: pushes in order push[0] first, then the pop.
+  // Traversal control owns depth and boundary and checks room.
   typedef struct packed {
     slot_t slot;
     logic [DEPTH_W-1:0] depth;  // depth before the operation
+    logic start;  // new ray, clears the slot's stack
+    logic enter;  // BLAS entry, the pop takes the continuation
+    logic leave;  // BLAS exit, the pop takes a continuation the stack holds
+    logic retry;  // pop again after a wake
     logic pop;
     logic [1:0] push_count;
     child_ref_t [2:0] push;
+    tag_t tag;  // with start
   } stack_op_t;
 
   typedef struct packed {
     slot_t slot;
     logic popped;  // entry is valid
+    logic parked;  // entry is off chip, a wake follows
     child_ref_t entry;
   } stack_rsp_t;
+
+  // A parked ray may pop again, or end on a recorded fault
+  typedef struct packed {
+    slot_t slot;
+    logic leave;  // the parked pop was a BLAS exit
+  } stack_wake_t;
+
+  // Final response of a ray, as the stack sees it
+  typedef struct packed {
+    slot_t slot;
+    tag_t tag;
+    logic fault_taken;  // the response reports the stack's recorded fault
+  } stack_end_t;
+
+  // Error recorded by the stack for a live ray, acted on at its next step
+  typedef enum logic [1:0] {
+    FAULT_NONE   = 2'd0,
+    FAULT_WINDOW = 2'd1,
+    FAULT_READ   = 2'd2,
+    FAULT_WRITE  = 2'd3
+  } stack_fault_e;
 
   // Final response or candidate handed to the return unit
   typedef struct packed {

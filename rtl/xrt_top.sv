@@ -177,24 +177,20 @@ module xrt_top
 
   // MEMORY PORT
 
-  // The stack side of the memory port is tied off until the stack spills,
-  // so its responses are unread.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic fill_ar_valid;
   logic fill_ar_ready;
   slot_t fill_ar_slot;
-  logic [4:0] fill_ar_block;
+  logic [BLOCK_W-1:0] fill_ar_block;
   logic fill_r_valid;
   beat_data_t fill_r_data;
   logic fill_r_error;
   logic spill_valid;
   logic spill_ready;
   slot_t spill_slot;
-  logic [4:0] spill_block;
+  logic [BLOCK_W-1:0] spill_block;
   beat_data_t spill_data;
   logic spill_b_valid;
   logic spill_b_error;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   xrt_mem_port #(
       .CFG(CFG),
@@ -297,6 +293,13 @@ module xrt_top
   logic [2:0] err_valid;
   err_event_t [2:0] err;
   logic [CFG.num_slots-1:0] slot_axi_busy;
+  logic wake_valid;
+  logic wake_ready;
+  stack_wake_t wake;
+  logic stack_hold;
+  stack_fault_e [CFG.num_slots-1:0] slot_fault;
+  logic stack_end_valid;
+  stack_end_t stack_end;
 
   xrt_trav #(
       .CFG(CFG)
@@ -328,6 +331,13 @@ module xrt_top
       .stack_op       (stack_op),
       .stack_rsp_valid(stack_rsp_valid),
       .stack_rsp      (stack_rsp),
+      .wake_valid     (wake_valid),
+      .wake_ready     (wake_ready),
+      .wake           (wake),
+      .stack_hold     (stack_hold),
+      .slot_fault     (slot_fault),
+      .stack_end_valid(stack_end_valid),
+      .stack_end      (stack_end),
       .hit_wr_valid   (hit_wr_valid),
       .hit_wr_slot    (hit_wr_slot),
       .hit_wr         (hit_wr),
@@ -342,24 +352,38 @@ module xrt_top
   ) u_stack (
       .clk          (clk),
       .rst_n        (rst_n),
+      .window_base  (regs.window_base),
+      .window_lines (regs.window_lines),
+      .spill_base   (regs.spill_base),
       .op_valid     (stack_op_valid),
       .op           (stack_op),
       .rsp_valid    (stack_rsp_valid),
       .rsp          (stack_rsp),
+      .wake_valid   (wake_valid),
+      .wake_ready   (wake_ready),
+      .wake         (wake),
+      .end_valid    (stack_end_valid),
+      .end_info     (stack_end),
+      .hold         (stack_hold),
+      .slot_fault   (slot_fault),
       .slot_axi_busy(slot_axi_busy),
+      .fill_ar_valid(fill_ar_valid),
+      .fill_ar_ready(fill_ar_ready),
+      .fill_ar_slot (fill_ar_slot),
+      .fill_ar_block(fill_ar_block),
+      .fill_r_valid (fill_r_valid),
+      .fill_r_data  (fill_r_data),
+      .fill_r_error (fill_r_error),
+      .spill_valid  (spill_valid),
+      .spill_ready  (spill_ready),
+      .spill_slot   (spill_slot),
+      .spill_block  (spill_block),
+      .spill_data   (spill_data),
+      .spill_b_valid(spill_b_valid),
+      .spill_b_error(spill_b_error),
       .err_valid    (err_valid[2]),
       .err          (err[2])
   );
-
-  // The stack keeps every ray within its on-chip ring, so no spill or fill
-  // traffic reaches the memory port.
-  assign fill_ar_valid = 1'b0;
-  assign fill_ar_slot  = '0;
-  assign fill_ar_block = '0;
-  assign spill_valid   = 1'b0;
-  assign spill_slot    = '0;
-  assign spill_block   = '0;
-  assign spill_data    = '0;
 
   // RAY STATE STORE
 

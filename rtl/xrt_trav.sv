@@ -4,53 +4,60 @@ module xrt_trav
   import xrt_pkg::*;
   import xrt_trav_pkg::*;
 #(
-    parameter xrt_cfg_t CFG = XRT_CFG_DEFAULT
+    parameter  xrt_cfg_t CFG   = XRT_CFG_DEFAULT,
+    localparam int       SLOTS = CFG.num_slots
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic        [VISIT_W-1:0] visit_limit,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic         [VISIT_W-1:0] visit_limit,
     // new rays
-    input  logic                      new_valid,
-    output logic                      new_ready,
-    input  new_ray_t                  new_ray,
+    input  logic                       new_valid,
+    output logic                       new_ready,
+    input  new_ray_t                   new_ray,
     // pipe results
-    input  logic                      box_valid,
-    input  box_out_t                  box_out,
-    output logic                      box_credit,
-    input  logic                      tri_valid,
-    input  tri_out_t                  tri_out,
-    output logic                      tri_credit,
-    input  logic                      xform_valid,
-    input  xform_out_t                xform_out,
-    output logic                      xform_credit,
+    input  logic                       box_valid,
+    input  box_out_t                   box_out,
+    output logic                       box_credit,
+    input  logic                       tri_valid,
+    input  tri_out_t                   tri_out,
+    output logic                       tri_credit,
+    input  logic                       xform_valid,
+    input  xform_out_t                 xform_out,
+    output logic                       xform_credit,
     // fetch endings
-    input  logic                      ferr_valid,
-    output logic                      ferr_ready,
-    input  fetch_err_t                ferr,
+    input  logic                       ferr_valid,
+    output logic                       ferr_ready,
+    input  fetch_err_t                 ferr,
     // resume commands
-    input  logic                      cmd_valid,
-    output logic                      cmd_ready,
-    input  resume_cmd_t               cmd,
+    input  logic                       cmd_valid,
+    output logic                       cmd_ready,
+    input  resume_cmd_t                cmd,
     // scheduler
-    output logic                      push_valid,
-    output sched_push_t               push,
+    output logic                       push_valid,
+    output sched_push_t                push,
     // stack
-    output logic                      stack_op_valid,
-    output stack_op_t                 stack_op,
-    input  logic                      stack_rsp_valid,
-    input  stack_rsp_t                stack_rsp,
+    output logic                       stack_op_valid,
+    output stack_op_t                  stack_op,
+    input  logic                       stack_rsp_valid,
+    input  stack_rsp_t                 stack_rsp,
+    input  logic                       wake_valid,
+    output logic                       wake_ready,
+    input  stack_wake_t                wake,
+    input  logic                       stack_hold,
+    input  stack_fault_e [  SLOTS-1:0] slot_fault,
+    output logic                       stack_end_valid,
+    output stack_end_t                 stack_end,
     // ray state store
-    output logic                      hit_wr_valid,
-    output slot_t                     hit_wr_slot,
-    output hit_rec_t                  hit_wr,
+    output logic                       hit_wr_valid,
+    output slot_t                      hit_wr_slot,
+    output hit_rec_t                   hit_wr,
     // return unit and log
-    output logic                      done_valid,
-    output done_t                     done,
-    output logic                      err_valid,
-    output err_event_t                err
+    output logic                       done_valid,
+    output done_t                      done,
+    output logic                       err_valid,
+    output err_event_t                 err
 );
 
-  localparam int SLOTS = CFG.num_slots;
   localparam int INDEX_W = $clog2(SLOTS);
   localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int STARVE_LIMIT = 7;  // a waiting new ray or resume goes first on its 8th cycle
@@ -133,11 +140,12 @@ module xrt_trav
 
   // Every granted action may add one queue entry, so grant only while the
   // queue has room for it and for everything already in flight.
-  assign stall = (32'(queue_count) + 32'(t1_valid) + 32'(pending_pops)) >= QUEUE_DEPTH;
+  assign stall = ((32'(queue_count) + 32'(t1_valid) + 32'(pending_pops)) >= QUEUE_DEPTH) ||
+      stack_hold;
   assign new_force = new_valid && (new_wait == 3'(STARVE_LIMIT));
   assign cmd_force = cmd_valid && (cmd_wait == 3'(STARVE_LIMIT));
 
-  assign pipe_req = (stall || new_force || cmd_force || ferr_valid || xform_head_valid) ?
+  assign pipe_req = (stall || new_force || cmd_force || ferr_valid || wake_valid || xform_head_valid) ?
       2'b00 : {tri_head_valid, box_head_valid};
 
   xrt_rr_arb #(
@@ -162,6 +170,8 @@ module xrt_trav
       grant_action = ACT_CMD;
     end else if (ferr_valid) begin
       grant_action = ACT_FERR;
+    end else if (wake_valid) begin
+      grant_action = ACT_WAKE;
     end else if (xform_head_valid) begin
       grant_action = ACT_XFORM;
     end else if (pipe_take) begin
@@ -180,6 +190,7 @@ module xrt_trav
       ACT_BOX:   grant_slot = box_head.slot;
       ACT_TRI:   grant_slot = tri_head.slot;
       ACT_CMD:   grant_slot = cmd.slot;
+      ACT_WAKE:  grant_slot = wake.slot;
       default:   grant_slot = new_ray.slot;
     endcase
   end
@@ -190,6 +201,7 @@ module xrt_trav
   assign tri_take   = grant_valid && (grant_action == ACT_TRI);
   assign cmd_ready  = grant_valid && (grant_action == ACT_CMD);
   assign new_ready  = grant_valid && (grant_action == ACT_NEW);
+  assign wake_ready = grant_valid && (grant_action == ACT_WAKE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,6 +229,10 @@ module xrt_trav
   tri_out_t t1_tri;
   resume_cmd_t t1_cmd;
   new_ray_t t1_new;
+  stack_wake_t t1_wake;
+  stack_fault_e t1_fault;
+  logic t1_cont_held;
+  logic [SLOTS-1:0] cont_held;  // the stack holds the continuation of the ray
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,6 +263,11 @@ module xrt_trav
     if (new_ready) begin
       t1_new <= new_ray;
     end
+    if (wake_ready) begin
+      t1_wake <= wake;
+    end
+    t1_fault <= slot_fault[grant_slot[INDEX_W-1:0]];
+    t1_cont_held <= cont_held[grant_slot[INDEX_W-1:0]];
   end
 
   // CONTEXT RAMS
@@ -323,6 +344,9 @@ module xrt_trav
       .triangle    (t1_tri),
       .cmd         (t1_cmd),
       .new_ray     (t1_new),
+      .wake        (t1_wake),
+      .fault       (t1_fault),
+      .cont_held   (t1_cont_held),
       .main_rd     (main_rd),
       .next_rd     (next_rd),
       .cont_rd     (cont_rd),
@@ -399,9 +423,24 @@ module xrt_trav
       .step       (pop_step)
   );
 
-  assign cont_wr_en   = carry_valid[STACK_LATENCY] && landing.capture;
+  assign cont_wr_en   = carry_valid[STACK_LATENCY] && landing.capture && stack_rsp.popped;
   assign cont_wr_slot = landing.slot;
-  assign pop_rec_en   = carry_valid[STACK_LATENCY] && !landing.capture;
+  assign pop_rec_en   = carry_valid[STACK_LATENCY] && !landing.capture && stack_rsp.popped;
+
+  // A continuation that was off chip at BLAS entry stays with the stack,
+  // and the BLAS exit asks for it there.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cont_held <= '0;
+    end else begin
+      if (main_wr_en && !main_wr.cont_valid) begin
+        cont_held[main_wr_slot[INDEX_W-1:0]] <= 1'b0;
+      end
+      if (carry_valid[STACK_LATENCY] && landing.capture && stack_rsp.parked) begin
+        cont_held[landing.slot[INDEX_W-1:0]] <= 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     pop_rec = '0;
@@ -410,6 +449,7 @@ module xrt_trav
     pop_rec.next.visits = pop_step.visits;
     pop_rec.push_en = pop_step.fetch;
     pop_rec.push.req = pop_step.req;
+    pop_rec.push.express = landing.express;
     pop_rec.done_en = pop_step.finish || pop_step.cand;
     pop_rec.done.slot = landing.slot;
     pop_rec.done.tag = landing.tag;
@@ -442,17 +482,22 @@ module xrt_trav
       .count    (queue_count)
   );
 
-  assign push_valid = queue_valid && queue_out.push_en;
-  assign push       = queue_out.push;
-  assign done_valid = queue_valid && queue_out.done_en;
-  assign done       = queue_out.done;
+  assign push_valid            = queue_valid && queue_out.push_en;
+  assign push                  = queue_out.push;
+  assign done_valid            = queue_valid && queue_out.done_en;
+  assign done                  = queue_out.done;
+
+  assign stack_end_valid       = done_valid && (queue_out.done.kind == RESP_FINAL);
+  assign stack_end.slot        = queue_out.slot;
+  assign stack_end.tag         = queue_out.done.tag;
+  assign stack_end.fault_taken = queue_out.fault_taken;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   // disable iff samples rst_n on the clock, which Verilator reports as a
   // synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
-  localparam logic [DEPTH_W-1:0] RING_DEPTH = DEPTH_W'(CFG.ring_depth);
+  localparam logic [DEPTH_W-1:0] STACK_LIMIT = DEPTH_W'(CFG.stack_limit);
 
   logic [SLOTS-1:0] fetch_out;  // a push is out and its result or ending is due
   logic [SLOTS-1:0] waiting;  // a candidate is out and its resume is due
@@ -520,17 +565,18 @@ module xrt_trav
   else $error("stack response out of step with the pop it answers");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      stack_rsp_valid |-> stack_rsp.popped && (stack_rsp.slot == landing.slot))
+      stack_rsp_valid |-> (stack_rsp.popped != stack_rsp.parked) && (stack_rsp.slot == landing.slot))
   else $error("stack response for the wrong slot");
 
   // depth
   assert property (@(posedge clk) disable iff (!rst_n)
-      main_wr_en |-> (main_wr.depth <= RING_DEPTH) &&
+      main_wr_en |-> (main_wr.depth <= STACK_LIMIT) &&
       ((main_wr.mode == MODE_TLAS) || (main_wr.boundary <= main_wr.depth)))
   else $error("stack depth out of range");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      stack_op_valid && stack_op.pop |-> (stack_op.depth + DEPTH_W'(stack_op.push_count)) != '0)
+      stack_op_valid && stack_op.pop && !stack_op.retry && !stack_op.leave |->
+      (stack_op.depth + DEPTH_W'(stack_op.push_count)) != '0)
   else $error("pop of an empty stack");
 
   // arbitration

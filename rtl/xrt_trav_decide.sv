@@ -6,34 +6,38 @@ module xrt_trav_decide
 #(
     parameter xrt_cfg_t CFG = XRT_CFG_DEFAULT
 ) (
-    input  logic                      valid,
-    input  action_e                   action,
-    input  fetch_err_t                ferr,
-    input  xform_out_t                xform,
-    input  box_out_t                  box,
-    input  tri_out_t                  triangle,
-    input  resume_cmd_t               cmd,
-    input  new_ray_t                  new_ray,
-    input  ctx_main_t                 main_rd,
-    input  ctx_next_t                 next_rd,
-    input  child_ref_t                cont_rd,
-    input  logic        [VISIT_W-1:0] visit_limit,
-    output logic                      main_wr_en,
-    output slot_t                     main_wr_slot,
-    output ctx_main_t                 main_wr,
-    output logic                      hit_wr_en,
-    output hit_rec_t                  hit_wr,
-    output logic                      stack_op_en,
-    output stack_op_t                 stack_op,
-    output logic                      rec_en,
-    output out_rec_t                  rec,
-    output logic                      carry_en,
-    output pop_carry_t                carry,
-    output logic                      err_en,
-    output err_event_t                err
+    input  logic                       valid,
+    input  action_e                    action,
+    input  fetch_err_t                 ferr,
+    input  xform_out_t                 xform,
+    input  box_out_t                   box,
+    input  tri_out_t                   triangle,
+    input  resume_cmd_t                cmd,
+    input  new_ray_t                   new_ray,
+    input  stack_wake_t                wake,
+    input  stack_fault_e               fault,         // recorded by the stack for this ray
+    input  logic                       cont_held,     // the stack holds the continuation
+    input  ctx_main_t                  main_rd,
+    input  ctx_next_t                  next_rd,
+    input  child_ref_t                 cont_rd,
+    input  logic         [VISIT_W-1:0] visit_limit,
+    output logic                       main_wr_en,
+    output slot_t                      main_wr_slot,
+    output ctx_main_t                  main_wr,
+    output logic                       hit_wr_en,
+    output hit_rec_t                   hit_wr,
+    output logic                       stack_op_en,
+    output stack_op_t                  stack_op,
+    output logic                       rec_en,
+    output out_rec_t                   rec,
+    output logic                       carry_en,
+    output pop_carry_t                 carry,
+    output logic                       err_en,
+    output err_event_t                 err
 );
 
-  localparam logic [DEPTH_W-1:0] RING_DEPTH = DEPTH_W'(CFG.ring_depth);
+  localparam logic [DEPTH_W-1:0] STACK_LIMIT = DEPTH_W'(CFG.stack_limit);
+  localparam int OFFSET_W = $clog2(CFG.ring_depth / 2);
 
   // The instance flags reach the pipes through the object record instead.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -51,6 +55,11 @@ module xrt_trav_decide
   logic want_cand_tri;
   logic enter_blas;
   logic ring_pop;
+  logic retry;
+  logic leave;
+  logic leave_pop;
+  logic fault_end;
+  logic [DEPTH_W-1:0] tlas_top;
   status_e end_status;
   child_ref_t target;
   mode_e target_mode;
@@ -106,6 +115,10 @@ module xrt_trav_decide
     want_cand_tri = 1'b0;
     enter_blas = 1'b0;
     ring_pop = 1'b0;
+    retry = 1'b0;
+    leave = 1'b0;
+    leave_pop = 1'b0;
+    tlas_top = '0;
     end_status = ST_MISS;
     target = '0;
     target_mode = main_rd.mode;
@@ -138,10 +151,17 @@ module xrt_trav_decide
           ctx.mode = MODE_BLAS;
           ctx.inst_id = xform.inst_id;
           ctx.user_id = xform.user_id;
+          // The BLAS starts at the next half boundary, so it never shares
+          // a half with the TLAS top.
           ctx.cont_valid = main_rd.depth != '0;
           if (main_rd.depth != '0) begin
-            ctx.depth = main_rd.depth - 1'b1;
+            tlas_top = main_rd.depth - 1'b1;
           end
+          ctx.tlas_depth = tlas_top;
+          ctx.depth = {
+            tlas_top[DEPTH_W-1:OFFSET_W] + (DEPTH_W - OFFSET_W)'(tlas_top[OFFSET_W-1:0] != '0),
+            OFFSET_W'(0)
+          };
           ctx.boundary = ctx.depth;
         end else begin
           want_pop = 1'b1;
@@ -159,7 +179,7 @@ module xrt_trav_decide
         slot = box.slot;
         if (kept_count == '0) begin
           want_pop = 1'b1;
-        end else if ((main_rd.depth + DEPTH_W'(kept_count) - 1'b1) > RING_DEPTH) begin
+        end else if ((main_rd.depth + DEPTH_W'(kept_count) - 1'b1) > STACK_LIMIT) begin
           want_end   = 1'b1;
           end_status = ST_STACK_OVERFLOW;
         end else begin
@@ -247,9 +267,34 @@ module xrt_trav_decide
         end
       end
 
+      ACT_WAKE: begin
+        slot  = wake.slot;
+        retry = 1'b1;
+      end
+
       default: begin
       end
     endcase
+
+    // A fault recorded by the stack ends the ray at this step instead.
+    fault_end = (fault != FAULT_NONE) && (action != ACT_NEW) && (action != ACT_FERR);
+    if (fault_end) begin
+      ctx = main_rd;
+      cur = next_rd;
+      want_next = 1'b0;
+      want_pop = 1'b0;
+      want_cand_tri = 1'b0;
+      enter_blas = 1'b0;
+      retry = 1'b0;
+      commit = 1'b0;
+      push_count = '0;
+      want_end = 1'b1;
+      unique case (fault)
+        FAULT_WINDOW: end_status = ST_WINDOW;
+        FAULT_READ: end_status = ST_AXI_READ;
+        default: end_status = ST_AXI_WRITE;
+      endcase
+    end
 
     // commit
     if (commit) begin
@@ -262,7 +307,13 @@ module xrt_trav_decide
     if (want_pop) begin
       if ((ctx.mode == MODE_BLAS) && (ctx.depth == ctx.boundary)) begin
         ctx.mode = MODE_TLAS;
-        if (ctx.cont_valid) begin
+        ctx.depth = ctx.tlas_depth;
+        leave = 1'b1;
+        if (ctx.cont_valid && cont_held) begin
+          // the continuation is still with the stack
+          ctx.cont_valid = 1'b0;
+          leave_pop = 1'b1;
+        end else if (ctx.cont_valid) begin
           ctx.cont_valid = 1'b0;
           want_next = 1'b1;
           target = cont_rd;
@@ -337,11 +388,32 @@ module xrt_trav_decide
       stack_op_en = valid;
       stack_op.pop = 1'b1;
       carry_en = valid;
-    end else if (enter_blas && ctx.cont_valid && continues) begin
+    end else if (retry) begin
       stack_op_en = valid;
+      stack_op.retry = 1'b1;
       stack_op.pop = 1'b1;
       carry_en = valid;
+      carry.express = wake.leave;
+    end else if (leave_pop) begin
+      stack_op_en = valid;
+      stack_op.leave = 1'b1;
+      stack_op.pop = 1'b1;
+      carry_en = valid;
+      carry.express = 1'b1;
+    end else if (enter_blas && continues) begin
+      stack_op_en = valid;
+      stack_op.enter = 1'b1;
+      stack_op.pop = ctx.cont_valid;
+      carry_en = valid && ctx.cont_valid;
       carry.capture = 1'b1;
+    end else if (leave && continues) begin
+      stack_op_en = valid;
+      stack_op.leave = 1'b1;
+    end else if ((action == ACT_NEW) && continues) begin
+      stack_op_en = valid;
+      stack_op.start = 1'b1;
+      stack_op.depth = '0;
+      stack_op.tag = new_ray.tag;
     end else if ((push_count != '0) && continues) begin
       stack_op_en = valid;
       stack_op.push_count = push_count;
@@ -349,8 +421,9 @@ module xrt_trav_decide
     end
 
     // queue entry
-    rec_en = valid && !ring_pop;
+    rec_en = valid && !ring_pop && !retry && !leave_pop;
     rec = '0;
+    rec.fault_taken = fault_end;
     rec.slot = slot;
     rec.next = cur;
     rec.done.slot = slot;

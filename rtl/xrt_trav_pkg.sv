@@ -16,14 +16,16 @@ package xrt_trav_pkg;
     ACT_BOX   = 3'd2,
     ACT_TRI   = 3'd3,
     ACT_CMD   = 3'd4,
-    ACT_NEW   = 3'd5
+    ACT_NEW   = 3'd5,
+    ACT_WAKE  = 3'd6
   } action_e;
 
   // Context written by the decide stage
   typedef struct packed {
     mode_e mode;
     logic [DEPTH_W-1:0] depth;
-    logic [DEPTH_W-1:0] boundary;  // first BLAS entry of the ring
+    logic [DEPTH_W-1:0] boundary;  // first BLAS entry, on a half boundary
+    logic [DEPTH_W-1:0] tlas_depth;  // TLAS depth to return to at BLAS exit
     logic cont_valid;  // a continuation was popped at BLAS entry
     ray_flags_t flags;
     fp32_t tmin;
@@ -50,12 +52,14 @@ package xrt_trav_pkg;
     sched_push_t push;
     logic done_en;
     done_t done;
+    logic fault_taken;  // the ending reports the stack's fault
     ctx_next_t next;
   } out_rec_t;
 
   // State carried beside a ring pop until its entry returns
   typedef struct packed {
     logic capture;  // BLAS entry: the entry becomes the continuation
+    logic express;  // BLAS exit: the entry is the continuation
     slot_t slot;
     mode_e mode;
     logic [VISIT_W-1:0] visits;

@@ -55,6 +55,27 @@ module tb_trav;
   logic [SLOTS-1:0] slot_axi_busy;
   logic stack_err_valid;
   err_event_t stack_err;
+  logic wake_valid;
+  logic wake_ready;
+  stack_wake_t wake;
+  logic stack_hold;
+  stack_fault_e [SLOTS-1:0] slot_fault;
+  logic stack_end_valid;
+  stack_end_t stack_end;
+  logic fill_ar_valid;
+  logic fill_ar_ready;
+  slot_t fill_ar_slot;
+  logic [BLOCK_W-1:0] fill_ar_block;
+  logic fill_r_valid;
+  beat_data_t fill_r_data;
+  logic fill_r_error;
+  logic spill_valid;
+  logic spill_ready;
+  slot_t spill_slot;
+  logic [BLOCK_W-1:0] spill_block;
+  beat_data_t spill_data;
+  logic spill_b_valid;
+  logic spill_b_error;
 
   xrt_trav #(
       .CFG(CFG)
@@ -86,6 +107,13 @@ module tb_trav;
       .stack_op       (stack_op),
       .stack_rsp_valid(stack_rsp_valid),
       .stack_rsp      (stack_rsp),
+      .wake_valid     (wake_valid),
+      .wake_ready     (wake_ready),
+      .wake           (wake),
+      .stack_hold     (stack_hold),
+      .slot_fault     (slot_fault),
+      .stack_end_valid(stack_end_valid),
+      .stack_end      (stack_end),
       .hit_wr_valid   (hit_wr_valid),
       .hit_wr_slot    (hit_wr_slot),
       .hit_wr         (hit_wr),
@@ -100,14 +128,103 @@ module tb_trav;
   ) u_stack (
       .clk          (clk),
       .rst_n        (rst_n),
+      .window_base  (48'h0),
+      .window_lines ('1),
+      .spill_base   (48'h0040_0000),
       .op_valid     (stack_op_valid),
       .op           (stack_op),
       .rsp_valid    (stack_rsp_valid),
       .rsp          (stack_rsp),
+      .wake_valid   (wake_valid),
+      .wake_ready   (wake_ready),
+      .wake         (wake),
+      .end_valid    (stack_end_valid),
+      .end_info     (stack_end),
+      .hold         (stack_hold),
+      .slot_fault   (slot_fault),
       .slot_axi_busy(slot_axi_busy),
+      .fill_ar_valid(fill_ar_valid),
+      .fill_ar_ready(fill_ar_ready),
+      .fill_ar_slot (fill_ar_slot),
+      .fill_ar_block(fill_ar_block),
+      .fill_r_valid (fill_r_valid),
+      .fill_r_data  (fill_r_data),
+      .fill_r_error (fill_r_error),
+      .spill_valid  (spill_valid),
+      .spill_ready  (spill_ready),
+      .spill_slot   (spill_slot),
+      .spill_block  (spill_block),
+      .spill_data   (spill_data),
+      .spill_b_valid(spill_b_valid),
+      .spill_b_error(spill_b_error),
       .err_valid    (stack_err_valid),
       .err          (stack_err)
   );
+
+  // STACK MEMORY
+  // Spill writes land with their B response after a fixed delay, and fills
+  // read memory when they are issued.
+  localparam int MEMORY_DELAY = 20;
+
+  beat_data_t stack_memory[int];
+  int write_slot[$];
+  int write_block[$];
+  beat_data_t write_data[$];
+  longint write_due[$];
+  beat_data_t read_data[$];
+  longint read_due[$];
+  longint now;
+  bit b_fail_next;
+  bit r_stop;
+
+  // The model keeps its queues with blocking updates and samples rst_n on
+  // the clock beside the design's asynchronous use.
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off SYNCASYNCNET */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now = 0;
+    end else begin
+      now = now + 1;
+      if (spill_valid && spill_ready) begin
+        write_slot.push_back(int'(spill_slot));
+        write_block.push_back(int'(spill_block));
+        write_data.push_back(spill_data);
+        write_due.push_back(now + longint'(MEMORY_DELAY));
+      end
+      if (spill_b_valid) begin
+        if (!spill_b_error) begin
+          stack_memory[write_slot[0]*64+write_block[0]] = write_data[0];
+        end
+        void'(write_slot.pop_front());
+        void'(write_block.pop_front());
+        void'(write_data.pop_front());
+        void'(write_due.pop_front());
+        if (spill_b_error) b_fail_next = 1'b0;
+      end
+      if (fill_ar_valid && fill_ar_ready) begin
+        read_data.push_back(stack_memory.exists(int'(fill_ar_slot) * 64 + int'(fill_ar_block)
+                            ) ? stack_memory[int'(fill_ar_slot)*64+int'(fill_ar_block)] : '1);
+        read_due.push_back(now + longint'(MEMORY_DELAY));
+      end
+      if (fill_r_valid) begin
+        void'(read_data.pop_front());
+        void'(read_due.pop_front());
+      end
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+  /* verilator lint_on BLKSEQ */
+
+  always @(negedge clk) begin
+    spill_ready   <= rst_n;
+    fill_ar_ready <= rst_n;
+    spill_b_valid <= rst_n && (write_due.size() != 0) && (write_due[0] <= now);
+    spill_b_error <= b_fail_next;
+    fill_r_valid  <= rst_n && !r_stop && (read_due.size() != 0) && (read_due[0] <= now);
+    fill_r_data   <= (read_data.size() != 0) ? read_data[0] : '0;
+    fill_r_error  <= 1'b0;
+  end
 
   initial begin
     clk = 1'b0;
@@ -228,6 +345,45 @@ module tb_trav;
     return result;
   endfunction
 
+  function automatic stack_op_t start_op(int slot, int tag);
+    stack_op_t result;
+    result = '0;
+    result.slot = slot_t'(slot);
+    result.start = 1'b1;
+    result.tag = tag_t'(tag);
+    return result;
+  endfunction
+
+  function automatic stack_op_t enter_op(int slot, int depth, logic pop);
+    stack_op_t result;
+    result = '0;
+    result.slot = slot_t'(slot);
+    result.depth = DEPTH_W'(depth);
+    result.enter = 1'b1;
+    result.pop = pop;
+    return result;
+  endfunction
+
+  function automatic stack_op_t leave_op(int slot, int depth, logic pop);
+    stack_op_t result;
+    result = '0;
+    result.slot = slot_t'(slot);
+    result.depth = DEPTH_W'(depth);
+    result.leave = 1'b1;
+    result.pop = pop;
+    return result;
+  endfunction
+
+  function automatic stack_op_t retry_op(int slot, int depth);
+    stack_op_t result;
+    result = '0;
+    result.slot = slot_t'(slot);
+    result.depth = DEPTH_W'(depth);
+    result.retry = 1'b1;
+    result.pop = 1'b1;
+    return result;
+  endfunction
+
   function automatic stack_op_t pop_op(int slot, int depth);
     stack_op_t result;
     result = '0;
@@ -252,14 +408,16 @@ module tb_trav;
   int unsigned xform_credits;
   int unsigned errors = 0;
   int unsigned checks = 0;
+  int unsigned stack_log_events;
 
   // The monitor samples rst_n on the clock beside the design's asynchronous use.
   /* verilator lint_off SYNCASYNCNET */
   always @(posedge clk) begin
     if (!rst_n) begin
-      box_credits   <= 0;
-      tri_credits   <= 0;
+      box_credits <= 0;
+      tri_credits <= 0;
       xform_credits <= 0;
+      stack_log_events <= 0;
     end else begin
       if (push_valid) seen_push.push_back(push);
       if (done_valid) seen_done.push_back(done);
@@ -269,6 +427,7 @@ module tb_trav;
         seen_hit.push_back(hit_wr);
       end
       if (err_valid) seen_err.push_back(err);
+      if (stack_err_valid) stack_log_events <= stack_log_events + 1;
       if (box_credit) box_credits <= box_credits + 1;
       if (tri_credit) tri_credits <= tri_credits + 1;
       if (xform_credit) xform_credits <= xform_credits + 1;
@@ -527,6 +686,7 @@ module tb_trav;
     localparam int TAG = 'h1234;
     localparam ray_flags_t FLAGS = 16'(1 << RF_SKIP_PROCEDURAL);
     send_new(S, node_ref('h100), FLAGS, '0, F_10, TAG);
+    expect_op(start_op(S, TAG));
     expect_hit(S, 1'b0, fresh(F_10));
     expect_push(fetch(S, FETCH_NODE, 'h100, MODE_TLAS, .first(1'b1)));
 
@@ -562,6 +722,7 @@ module tb_trav;
     second_cand = tri_fields(F_3, '0, F_0_5, 'h51, 1'b1);
     third_cand  = tri_fields(F_1_5, F_0_5, '0, 'h52, 1'b1);
     send_new(S, tri_ref(4, 'h500), '0, '0, F_10, TAG);
+    expect_op(start_op(S, TAG));
     expect_hit(S, 1'b0, fresh(F_10));
     expect_push(fetch(S, FETCH_TRI, 'h500, MODE_TLAS, .mask(2'b11), .first(1'b1)));
 
@@ -595,6 +756,7 @@ module tb_trav;
     hit_t cand;
     cand = tri_fields(F_1, '0, '0, 'h41, 1'b0);
     send_new(S, tri_ref(3, 'h480), '0, '0, F_10, TAG);
+    expect_op(start_op(S, TAG));
     expect_hit(S, 1'b0, fresh(F_10));
     expect_push(fetch(S, FETCH_TRI, 'h480, MODE_TLAS, .mask(2'b11), .first(1'b1)));
 
@@ -620,6 +782,7 @@ module tb_trav;
     localparam int S2 = 7;
     localparam int TAG2 = 'h0707;
     send_new(S, node_ref('h600), '0, F_1, F_10, TAG);
+    expect_op(start_op(S, TAG));
     expect_hit(S, 1'b0, fresh(F_10));
     expect_push(fetch(S, FETCH_NODE, 'h600, MODE_TLAS, .first(1'b1)));
 
@@ -641,6 +804,7 @@ module tb_trav;
 
     // a procedural root, ended below tmin
     send_new(S2, proc_ref('h21), '0, F_1, F_10, TAG2);
+    expect_op(start_op(S2, TAG2));
     expect_hit(S2, 1'b0, fresh(F_10));
     expect_done(cand_done(S2, TAG2, proc_fields(F_10, 'h21)));
 
@@ -655,6 +819,7 @@ module tb_trav;
     localparam int TAG = 'h0808;
     visit_limit = 3;
     send_new(S, node_ref('h800), '0, '0, F_10, TAG);
+    expect_op(start_op(S, TAG));
     expect_hit(S, 1'b0, fresh(F_10));
     expect_push(fetch(S, FETCH_NODE, 'h800, MODE_TLAS, .first(1'b1)));
 
@@ -679,6 +844,7 @@ module tb_trav;
     localparam int TAG = 'h0909;
     localparam int USER = 'hABCDE;
     send_new(S, node_ref('h900), '0, '0, F_10, TAG);
+    expect_op(start_op(S, TAG));
     expect_hit(S, 1'b0, fresh(F_10));
     expect_push(fetch(S, FETCH_NODE, 'h900, MODE_TLAS, .first(1'b1)));
 
@@ -687,20 +853,21 @@ module tb_trav;
     expect_push(fetch(S, FETCH_INST, 'h20, MODE_TLAS));
 
     send_xform(S, XF_ENTER, node_ref('hA00), 'h40, USER);
-    expect_op(pop_op(S, 2));
+    expect_op(enter_op(S, 2, 1'b1));
     expect_push(fetch(S, FETCH_NODE, 'hA00, MODE_BLAS, .express(1'b1)));
 
     send_box(S, 2, tri_ref(1, 'hA10), node_ref('hA20));
-    expect_op(push_op(S, 1, 1, node_ref('hA20)));
+    expect_op(push_op(S, 8, 1, node_ref('hA20)));
     expect_push(fetch(S, FETCH_TRI, 'hA10, MODE_BLAS, .mask(2'b01)));
 
     send_tri(S, 1'b1, tri_found(F_7, F_0_5, F_0_5, 'h99, 1'b1), 1'b0, 1'b0, 1'b0, '0);
     expect_hit(S, 1'b1, tri_fields(F_7, F_0_5, F_0_5, 'h99, 1'b1, 1'b1, 'h40, USER));
-    expect_op(pop_op(S, 2));
+    expect_op(pop_op(S, 9));
     expect_push(fetch(S, FETCH_NODE, 'hA20, MODE_BLAS));
 
     // the stack is at the boundary: leave the BLAS for the continuation
     send_box(S, 0);
+    expect_op(leave_op(S, 8, 1'b0));
     expect_push(fetch(S, FETCH_INST, 'h21, MODE_TLAS, .half(1'b1), .express(1'b1)));
 
     send_xform(S, XF_MASKED, node_ref('hB00), 'h43, USER);
@@ -721,15 +888,18 @@ module tb_trav;
   task automatic case_instance_edges();
     localparam int USER = 'h12345;
     send_new(10, inst_ref('h50), '0, '0, F_10, 'h0A0A);
+    expect_op(start_op(10, 'h0A0A));
     expect_hit(10, 1'b0, fresh(F_10));
     expect_push(fetch(10, FETCH_INST, 'h28, MODE_TLAS, .first(1'b1)));
     send_xform(10, XF_ENTER, node_ref('hB00), 'h50, USER);
+    expect_op(enter_op(10, 0, 1'b0));
     expect_push(fetch(10, FETCH_NODE, 'hB00, MODE_BLAS, .express(1'b1)));
     send_box(10, 1, inst_ref('h60));
     expect_done(final_done(10, 'h0A0A, ST_NESTED_INSTANCE));
     expect_quiet("nested instance");
 
     send_new(11, inst_ref('h52), 16'(1 << RF_SKIP_PROCEDURAL), '0, F_10, 'h0B0B);
+    expect_op(start_op(11, 'h0B0B));
     expect_hit(11, 1'b0, fresh(F_10));
     expect_push(fetch(11, FETCH_INST, 'h29, MODE_TLAS, .first(1'b1)));
     send_xform(11, XF_ENTER, proc_ref('h99), 'h52, USER);
@@ -737,9 +907,11 @@ module tb_trav;
     expect_quiet("filtered BLAS root");
 
     send_new(12, inst_ref('h54), '0, '0, F_10, 'h0C0C);
+    expect_op(start_op(12, 'h0C0C));
     expect_hit(12, 1'b0, fresh(F_10));
     expect_push(fetch(12, FETCH_INST, 'h2A, MODE_TLAS, .first(1'b1)));
     send_xform(12, XF_ENTER, node_ref('hC00), 'h54, USER);
+    expect_op(enter_op(12, 0, 1'b0));
     expect_push(fetch(12, FETCH_NODE, 'hC00, MODE_BLAS, .express(1'b1)));
     send_box(12, 0);
     expect_done(final_done(12, 'h0C0C, ST_MISS));
@@ -748,15 +920,17 @@ module tb_trav;
     // procedural BLAS root under a TLAS node: the candidate carries the
     // instance, and the pop after it leaves the BLAS for the continuation
     send_new(17, node_ref('h1700), '0, F_1, F_10, 'h1111);
+    expect_op(start_op(17, 'h1111));
     expect_hit(17, 1'b0, fresh(F_10));
     expect_push(fetch(17, FETCH_NODE, 'h1700, MODE_TLAS, .first(1'b1)));
     send_box(17, 2, inst_ref('h70), node_ref('h1710));
     expect_op(push_op(17, 0, 1, node_ref('h1710)));
     expect_push(fetch(17, FETCH_INST, 'h38, MODE_TLAS));
     send_xform(17, XF_ENTER, proc_ref('h5), 'h70, USER);
-    expect_op(pop_op(17, 1));
+    expect_op(enter_op(17, 1, 1'b1));
     expect_done(cand_done(17, 'h1111, proc_fields(F_10, 'h5, 1'b1, 'h70, USER)));
     send_cmd(17, CMD_ACCEPT, F_3);
+    expect_op(leave_op(17, 0, 1'b0));
     expect_hit(17, 1'b1, proc_fields(F_3, 'h5, 1'b1, 'h70, USER));
     expect_push(fetch(17, FETCH_NODE, 'h1710, MODE_TLAS, .express(1'b1)));
     send_box(17, 0);
@@ -764,25 +938,26 @@ module tb_trav;
     expect_quiet("procedural BLAS root");
   endtask
 
-  // Three pushes per node until the ring of sixteen is full.
+  // Three pushes per node until the stack limit, with the ring spilling.
   task automatic case_stack_overflow();
     localparam int S = 13;
     localparam int TAG = 'h0D0D;
     int depth;
     int base;
     send_new(S, node_ref('hD00), '0, '0, F_10, TAG);
+    expect_op(start_op(S, TAG));
     expect_hit(S, 1'b0, fresh(F_10));
     expect_push(fetch(S, FETCH_NODE, 'hD00, MODE_TLAS, .first(1'b1)));
     depth = 0;
-    for (int level = 1; level <= 5; level++) begin
-      base = 'hD00 + 'h10 * level;
+    for (int level = 1; level <= 85; level++) begin
+      base = 'h10000 + 'h10 * level;
       send_box(S, 4, node_ref(base), node_ref(base + 1), node_ref(base + 2), node_ref(base + 3));
       expect_op(push_op(S, depth, 3, node_ref(base + 3), node_ref(base + 2), node_ref(base + 1)));
       expect_push(fetch(S, FETCH_NODE, base, MODE_TLAS));
       depth += 3;
     end
     send_box(S, 2, node_ref('hE00), node_ref('hE01));
-    expect_op(push_op(S, 15, 1, node_ref('hE01)));
+    expect_op(push_op(S, 255, 1, node_ref('hE01)));
     expect_push(fetch(S, FETCH_NODE, 'hE00, MODE_TLAS));
 
     send_box(S, 2, node_ref('hE10), node_ref('hE11));
@@ -793,6 +968,7 @@ module tb_trav;
   // Fetch ending, filtered TLAS root and terminate on first hit.
   task automatic case_endings();
     send_new(14, node_ref('hE00), '0, '0, F_10, 'h0E0E);
+    expect_op(start_op(14, 'h0E0E));
     expect_hit(14, 1'b0, fresh(F_10));
     expect_push(fetch(14, FETCH_NODE, 'hE00, MODE_TLAS, .first(1'b1)));
     send_ferr(14, ST_WINDOW, 'hE00);
@@ -810,6 +986,7 @@ module tb_trav;
     expect_quiet("filtered TLAS root");
 
     send_new(16, tri_ref(2, 'h1000), 16'(1 << RF_TERMINATE_ON_FIRST_HIT), '0, F_10, 'h1010);
+    expect_op(start_op(16, 'h1010));
     expect_hit(16, 1'b0, fresh(F_10));
     expect_push(fetch(16, FETCH_TRI, 'h1000, MODE_TLAS, .mask(2'b11), .first(1'b1)));
     send_tri(16, 1'b1, tri_found(F_4, '0, '0, 'h3, 1'b1), 1'b1, 1'b0, 1'b0, '0);
@@ -826,6 +1003,7 @@ module tb_trav;
     int waited;
     for (int s = FIRST; s < FIRST + RAYS; s++) begin
       send_new(s, node_ref('h2000 + s), '0, '0, F_10, s);
+      expect_op(start_op(s, s));
       expect_hit(s, 1'b0, fresh(F_10));
       expect_push(fetch(s, FETCH_NODE, 'h2000 + s, MODE_TLAS, .first(1'b1)));
     end
@@ -866,6 +1044,7 @@ module tb_trav;
         if (waited > 8) fail($sformatf("new ray waited %0d cycles behind results", waited));
       end
     join
+    expect_op(start_op(200, 200));
     for (int s = FIRST; s < FIRST + RAYS; s++) begin
       expect_op(pop_op(s, 1));
       expect_push(fetch(s, FETCH_NODE, 'h4000 + s, MODE_TLAS));
@@ -888,8 +1067,119 @@ module tb_trav;
     expect_quiet("busy");
   endtask
 
+  // Pushes node children three at a time: level l pushes c + 3, c + 2 and
+  // c + 1 of base 'h100 x l and goes on with c.
+  task automatic grow(int slot, int levels, int first_level, int depth, child_ref_t special = '0,
+                      int special_level = -1);
+    for (int level = first_level; level < first_level + levels; level++) begin
+      int base;
+      child_ref_t third;
+      base  = slot * 'h10000 + 'h100 * level;
+      third = (level == special_level) ? special : node_ref(base + 1);
+      send_box(slot, 4, node_ref(base), third, node_ref(base + 2), node_ref(base + 3));
+      expect_op(push_op(slot, depth, 3, node_ref(base + 3), node_ref(base + 2), third));
+      expect_push(fetch(slot, FETCH_NODE, base, MODE_TLAS));
+      depth += 3;
+    end
+  endtask
+
+  // Pops with empty boxes: the entry pushed at each depth is fetched.
+  task automatic shrink(int slot, int first_level, int depth, int count);
+    for (int n = 0; n < count; n++) begin
+      int position;
+      int level;
+      position = depth - 1 - n;
+      level = first_level + position / 3;
+      send_box(slot, 0);
+      expect_op(pop_op(slot, position + 1));
+      expect_push(fetch(
+                  slot, FETCH_NODE, slot * 'h10000 + 'h100 * level + 3 - position % 3, MODE_TLAS));
+    end
+  endtask
+
+  // A pop whose block is still in flight parks the ray without holding up
+  // others, and the wake brings the entry.
+  task automatic case_parked_pop();
+    localparam int S = 18;
+    localparam int TAG = 'h1818;
+    send_new(S, node_ref('h18000), '0, '0, F_10, TAG);
+    expect_op(start_op(S, TAG));
+    expect_hit(S, 1'b0, fresh(F_10));
+    expect_push(fetch(S, FETCH_NODE, 'h18000, MODE_TLAS, .first(1'b1)));
+    grow(S, 7, 0, 0);  // depth 21, block 0 spilled
+    repeat (2 * MEMORY_DELAY) @(posedge clk);
+    r_stop = 1;
+    shrink(S, 0, 21, 13);  // down to depth 8, block 0 in flight
+    send_box(S, 0);
+    expect_op(pop_op(S, 8));
+    repeat (30) @(posedge clk);
+    checks++;
+    if (seen_push.size() != 0) fail("parked pop: fetch before the landing");
+    r_stop = 0;
+    expect_op(retry_op(S, 7));
+    expect_push(fetch(S, FETCH_NODE, S * 'h10000 + 'h100 * 2 + 2, MODE_TLAS));
+    shrink(S, 0, 7, 7);
+    send_box(S, 0);
+    expect_done(final_done(S, TAG, ST_MISS));
+    expect_quiet("parked pop");
+  endtask
+
+  // A spill write error ends the ray at its next step with AXI_WRITE.
+  task automatic case_spill_fault();
+    localparam int S = 19;
+    localparam int TAG = 'h1919;
+    send_new(S, node_ref('h19000), '0, '0, F_10, TAG);
+    expect_op(start_op(S, TAG));
+    expect_hit(S, 1'b0, fresh(F_10));
+    expect_push(fetch(S, FETCH_NODE, 'h19000, MODE_TLAS, .first(1'b1)));
+    b_fail_next = 1;
+    grow(S, 6, 0, 0);  // depth 18, the spill of block 0 fails
+    repeat (2 * MEMORY_DELAY) @(posedge clk);
+    checks++;
+    if (slot_fault[S] != FAULT_WRITE) fail("spill fault: not recorded");
+    send_box(S, 2, node_ref('h19900), node_ref('h19901));
+    expect_done(final_done(S, TAG, ST_AXI_WRITE));
+    expect_quiet("spill fault");
+  endtask
+
+  // The continuation is off chip at BLAS entry, so the stack keeps it and
+  // the BLAS exit waits for it.
+  task automatic case_held_continuation();
+    localparam int S = 21;
+    localparam int TAG = 'h2121;
+    localparam int USER = 'h777;
+    send_new(S, node_ref('h21000), '0, '0, F_10, TAG);
+    expect_op(start_op(S, TAG));
+    expect_hit(S, 1'b0, fresh(F_10));
+    expect_push(fetch(S, FETCH_NODE, 'h21000, MODE_TLAS, .first(1'b1)));
+    grow(S, 6, 0, 0, inst_ref('h90), 2);  // depth 18, depth 8 holds an instance
+    repeat (2 * MEMORY_DELAY) @(posedge clk);
+    r_stop = 1;
+    shrink(S, 0, 18, 9);  // down to depth 9, block 0 in flight
+    send_box(S, 0);
+    expect_op(pop_op(S, 9));
+    expect_push(fetch(S, FETCH_INST, 'h48, MODE_TLAS));
+    send_xform(S, XF_ENTER, node_ref('h21A00), 'h90, USER);
+    expect_op(enter_op(S, 8, 1'b1));
+    expect_push(fetch(S, FETCH_NODE, 'h21A00, MODE_BLAS, .express(1'b1)));
+    send_box(S, 0);
+    expect_op(leave_op(S, 8, 1'b1));
+    repeat (30) @(posedge clk);
+    checks++;
+    if (seen_push.size() != 0) fail("held continuation: BLAS exit did not wait");
+    r_stop = 0;
+    expect_op(retry_op(S, 7));
+    expect_push(fetch(S, FETCH_NODE, S * 'h10000 + 'h100 * 2 + 2, MODE_TLAS, .express(1'b1)));
+    shrink(S, 0, 7, 7);
+    send_box(S, 0);
+    expect_done(final_done(S, TAG, ST_MISS));
+    expect_quiet("held continuation");
+  endtask
+
   initial begin
     rst_n = 1'b0;
+    b_fail_next = 1'b0;
+    r_stop = 1'b0;
     visit_limit = 4096;
     new_valid = 1'b0;
     new_ray = '0;
@@ -911,6 +1201,12 @@ module tb_trav;
     case_stack_overflow();
     case_endings();
     case_busy();
+    case_parked_pop();
+    case_spill_fault();
+    case_held_continuation();
+
+    checks++;
+    if (stack_log_events != 0) fail($sformatf("%0d stack log events", stack_log_events));
 
     checks++;
     if (box_credits != sent_box || tri_credits != sent_tri || xform_credits != sent_xform) begin
