@@ -16,7 +16,7 @@ for name in "$@"; do
     code=1
   elif [ "$TB_SIM" = poppy ]; then
     # four-state, every register starts unknown
-    timeout 900 poppy sim -f rtl/xrt_top.f -f rtl/xrt_macros_sim.f dv/tb/tb_sva.sv dv/tb/tb_top.sv \
+    timeout 900 poppy sim -f rtl/xrt_top.f -f rtl/xrt_macros_sim.f dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_top.sv \
       dv/ref/xrt_ref.c dv/ref/xrt_scene.c dv/tb/xrt_tb_dpi.c -Idv/ref --top tb_top \
       --timescale 1ns/1ps --seed "$seed" +case="$config" > "$log" 2>&1
     code=$?

@@ -7,7 +7,7 @@ TB_KNOWN := dv/tests/known_issues.txt
 TOP_TESTS += test-top
 TB_CASES ?= blas_opaque blas_random zero_dir_planes ancestor_loop bad_rays window_fault \
             axi_read_error axi_error_any watertight resume_evicted tlas_opaque tlas_random nested_instance \
-            reset_traffic malformed_mix deep_stack
+            reset_traffic malformed_mix deep_stack latency
 TB_BENCH ?= bench_blas bench bench_malformed
 
 VERILATOR ?= verilator
@@ -15,7 +15,7 @@ TB_VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TB_CC := gcc
 TB_CFLAGS := -std=gnu11 -O2 -g -Wall -Wextra -ffp-contract=off $(if $(TB_RING_ONLY),-DXRT_RING_ONLY)
 TB_REF_SRC := dv/ref/xrt_ref.c dv/ref/xrt_scene.c
-TB_SV := dv/tb/tb_sva.sv dv/tb/tb_top.sv
+TB_SV := dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_top.sv
 TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 8 --top-module tb_top \
              --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
              -O2 --output-split 20000 -CFLAGS "-O1" -Mdir $(TB_BUILD)/obj

@@ -537,6 +537,30 @@ module tb_top;
       .irq         (irq)
   );
 
+  // LATENCY MONITOR
+
+  tb_latency u_latency (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lookup_valid   (u_dut.u_fetch.s1_fire),
+      .lookup         (u_dut.u_fetch.s1),
+      .lookup_to_s2   (u_dut.u_fetch.s1_to_s2),
+      .lookup_hit     (u_dut.u_fetch.s1_hit),
+      .alloc_valid    (u_dut.u_fetch.alloc_valid),
+      .alloc_index    (u_dut.u_fetch.free_index),
+      .append_valid   (u_dut.u_fetch.append_valid),
+      .append_req     (u_dut.u_fetch.append_req),
+      .append_overflow(u_dut.u_fetch.append_overflow),
+      .append_index   (u_dut.u_fetch.append_index),
+      .r_valid        (u_dut.u_fetch.r_valid),
+      .r_id           (u_dut.u_fetch.r_id),
+      .r_last         (u_dut.u_fetch.r_last),
+      .decide_valid   (u_dut.u_trav.rec_en),
+      .decide_push_en (u_dut.u_trav.rec.push_en),
+      .decide_push    (u_dut.u_trav.rec.push),
+      .transform_valid(u_dut.u_fetch.xform_valid)
+  );
+
   // STATE
 
   shader_model shader;
@@ -927,6 +951,7 @@ module tb_top;
     end
 
     if (final_done) compare_final();
+    errors += u_latency.report(tb_cfg("latency_check", 0) != 0);
     tb_summary();
     errors += tb_errors();
     $display("cycles %0d, errors %0d", cycle, errors);

@@ -1,0 +1,350 @@
+module tb_latency
+  import xrt_pkg::*;
+#(
+    parameter int SLOTS = 256,
+    parameter int REGS = 128,
+    parameter int INSTANCE_LIMIT = 40,
+    parameter int EXIT_LIMIT = 4,
+    parameter int BINS = 128
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    // fetch S1
+    input logic                     lookup_valid,
+    input fetch_req_t               lookup,
+    input logic                     lookup_to_s2,
+    input logic                     lookup_hit,
+    // miss registers
+    input logic                     alloc_valid,
+    input logic        [MSHR_W-1:0] alloc_index,
+    input logic                     append_valid,
+    input fetch_req_t               append_req,
+    input logic                     append_overflow,
+    input logic        [MSHR_W-1:0] append_index,
+    input logic                     r_valid,
+    input logic        [MSHR_W-1:0] r_id,
+    input logic                     r_last,
+    // traversal control decide stage
+    input logic                     decide_valid,
+    input logic                     decide_push_en,
+    input sched_push_t              decide_push,
+    input logic                     transform_valid
+);
+
+  typedef enum int {
+    INSTANCE = 0,
+    EXIT = 1,
+    AFTER_HIT = 2,  // instance entries split by how the record arrived
+    AFTER_BEAT = 3
+  } kind_e;
+
+  localparam int KINDS = 4;
+
+  typedef enum logic [2:0] {
+    IDLE,
+    MISSED,   // looked up, register known next cycle
+    WAITING,  // on a miss register, last beat not in
+    ARRIVED,  // record line is in, transform pending
+    ENTERED   // BLAS entry decided, root lookup pending
+  } entry_state_e;
+
+  typedef struct {
+    kind_e  kind;
+    int     slot;
+    longint start;
+    longint stop;
+  } sample_t;
+
+  longint cycle;
+
+  // PER-SLOT STATE
+
+  entry_state_e entry_state[SLOTS];
+  int entry_register[SLOTS];
+  longint entry_start[SLOTS];
+  bit entry_by_beat[SLOTS];
+
+  bit exit_pending[SLOTS];
+  longint exit_start[SLOTS];
+  line_t exit_line[SLOTS];
+
+  bit line_done[REGS];  // last beat in since allocation
+
+  // STATISTICS
+
+  longint count[KINDS];
+  longint total[KINDS];
+  longint minimum[KINDS];
+  longint maximum[KINDS];
+  longint histogram[KINDS][BINS+1];
+  sample_t worst[KINDS];
+  sample_t over_limit[$];
+  longint entries_decided;
+  longint exits_decided;
+  longint transforms;
+  longint dropped;
+  longint roots_cached;
+  longint roots_uncached;
+  int faults;
+
+  function automatic string kind_name(kind_e kind);
+    case (kind)
+      INSTANCE: return "instance";
+      EXIT: return "exit";
+      AFTER_HIT: return "instance from S2 hit";
+      default: return "instance from R beat";
+    endcase
+  endfunction
+
+  function automatic int limit_of(kind_e kind);
+    return kind == EXIT ? EXIT_LIMIT : INSTANCE_LIMIT;
+  endfunction
+
+  function automatic void fault(string message);
+    $display("ERROR: cycle %0d: latency monitor: %s", cycle, message);
+    faults++;
+  endfunction
+
+  function automatic void record(kind_e kind, int slot, longint start);
+    longint  latency;
+    sample_t sample;
+    if (kind == INSTANCE) tally(entry_by_beat[slot] ? AFTER_BEAT : AFTER_HIT, slot, start);
+    tally(kind, slot, start);
+    latency = cycle - start;
+    sample  = '{kind: kind, slot: slot, start: start, stop: cycle};
+    if (latency > longint'(limit_of(kind)) && over_limit.size() < 16) over_limit.push_back(sample);
+  endfunction
+
+  function automatic void tally(kind_e kind, int slot, longint start);
+    longint  latency;
+    sample_t sample;
+    latency = cycle - start;
+    sample  = '{kind: kind, slot: slot, start: start, stop: cycle};
+    if (count[kind] == 0 || latency < minimum[kind]) minimum[kind] = latency;
+    if (count[kind] == 0 || latency > maximum[kind]) begin
+      maximum[kind] = latency;
+      worst[kind]   = sample;
+    end
+    count[kind]++;
+    total[kind] += latency;
+    histogram[kind][latency<longint'(BINS)?int'(latency) : BINS]++;
+  endfunction
+
+  function automatic void clear_state();
+    foreach (entry_state[s]) begin
+      if (entry_state[s] == ENTERED || exit_pending[s]) dropped++;
+      entry_state[s]  = IDLE;
+      exit_pending[s] = 0;
+    end
+    foreach (line_done[r]) line_done[r] = 0;
+  endfunction
+
+  initial begin
+    cycle = 0;
+    foreach (count[k]) begin
+      count[k]   = 0;
+      total[k]   = 0;
+      minimum[k] = 0;
+      maximum[k] = 0;
+      foreach (histogram[k][b]) histogram[k][b] = 0;
+    end
+    entries_decided = 0;
+    exits_decided = 0;
+    transforms = 0;
+    dropped = 0;
+    roots_cached = 0;
+    roots_uncached = 0;
+    faults = 0;
+    foreach (entry_state[s]) begin
+      entry_state[s]  = IDLE;
+      exit_pending[s] = 0;
+    end
+    foreach (line_done[r]) line_done[r] = 0;
+  end
+
+  // EVENTS
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_state();
+    end else begin
+      cycle++;
+      if (transform_valid) transforms++;
+
+      // last R beat of a miss register
+      if (r_valid && r_last) begin
+        int index;
+        index = int'(r_id);
+        line_done[index] = 1;
+        foreach (entry_state[s]) begin
+          if (entry_state[s] == WAITING && entry_register[s] == index) begin
+            entry_state[s]   = ARRIVED;
+            entry_start[s]   = cycle;
+            entry_by_beat[s] = 1;
+          end
+        end
+      end
+
+      // waiter append, one cycle after the missed lookup
+      if (append_valid && append_req.kind == FETCH_INST) begin
+        int slot;
+        slot = int'(append_req.slot);
+        if (entry_state[slot] != MISSED) begin
+          fault($sformatf("append of slot %0d without its missed lookup", slot));
+        end else if (append_overflow) begin
+          entry_state[slot] = IDLE;
+        end else if (line_done[int'(append_index)]) begin
+          // The burst completed before this waiter joined, so its line
+          // counts as present from the append, as for an S2 hit.
+          entry_state[slot]   = ARRIVED;
+          entry_start[slot]   = cycle;
+          entry_by_beat[slot] = 0;
+        end else begin
+          entry_state[slot] = WAITING;
+          entry_register[slot] = int'(append_index);
+        end
+      end
+      if (alloc_valid) line_done[int'(alloc_index)] = 0;
+
+      // decisions of traversal control
+      if (decide_valid && decide_push_en && decide_push.express) begin
+        int slot;
+        slot = int'(decide_push.req.slot);
+        if (decide_push.req.mode == MODE_BLAS) begin
+          entries_decided++;
+          if (entry_state[slot] != ARRIVED)
+            fault($sformatf("BLAS entry of slot %0d with no record arrival seen", slot));
+          entry_state[slot] = ENTERED;
+        end else begin
+          exits_decided++;
+          if (exit_pending[slot]) fault($sformatf("second BLAS exit of slot %0d", slot));
+          exit_pending[slot] = 1;
+          exit_start[slot] = cycle;
+          exit_line[slot] = decide_push.req.line;
+        end
+      end
+
+      // S1 lookups
+      if (lookup_valid) begin
+        int slot;
+        slot = int'(lookup.slot);
+        if (exit_pending[slot]) begin
+          exit_pending[slot] = 0;
+          if (lookup.mode != MODE_TLAS || lookup.line != exit_line[slot])
+            fault($sformatf(
+                  "slot %0d looked up line %0d mode %0d after its BLAS exit to line %0d",
+                  slot,
+                  lookup.line,
+                  lookup.mode,
+                  exit_line[slot]
+                  ));
+          else record(EXIT, slot, exit_start[slot]);
+        end
+        if (entry_state[slot] == ENTERED) begin
+          if (lookup.mode != MODE_BLAS)
+            fault($sformatf("slot %0d looked up a TLAS line after its BLAS entry", slot));
+          else record(INSTANCE, slot, entry_start[slot]);
+          if (lookup_hit) roots_cached++;
+          else roots_uncached++;
+        end
+        entry_state[slot] = IDLE;
+        if (lookup.kind == FETCH_INST) begin
+          if (lookup_hit) begin
+            entry_state[slot]   = ARRIVED;
+            entry_start[slot]   = cycle + 1;
+            entry_by_beat[slot] = 0;
+          end else if (!lookup_to_s2) begin
+            entry_state[slot] = MISSED;
+          end
+        end
+      end
+    end
+  end
+
+  // REPORT
+
+  function automatic string histogram_text(kind_e kind);
+    string text;
+    text = "";
+    for (int b = 0; b < BINS; b++) begin
+      if (histogram[kind][b] != 0) text = {text, $sformatf(" %0d:%0d", b, histogram[kind][b])};
+    end
+    if (histogram[kind][BINS] != 0)
+      text = {text, $sformatf(" >=%0d:%0d", BINS, histogram[kind][BINS])};
+    return text;
+  endfunction
+
+  function automatic int report(bit enforce);
+    int failures;
+    failures = faults;
+    for (int k = 0; k < KINDS; k++) begin
+      kind_e kind;
+      kind = kind_e'(k);
+      if (count[k] == 0) begin
+        $display("LATENCY %s no samples (limit %0d)", kind_name(kind), limit_of(kind));
+        if (enforce) begin
+          $display("ERROR: latency monitor took no %s sample", kind_name(kind));
+          failures++;
+        end
+        continue;
+      end
+      $display(
+          "LATENCY %s min %0d mean %0.2f max %0d samples %0d (limit %0d, worst slot %0d from %0d to %0d)",
+          kind_name(kind), minimum[k], real'(total[k]) / real'(count[k]), maximum[k], count[k],
+          limit_of(kind), worst[k].slot, worst[k].start, worst[k].stop);
+      if (kind == INSTANCE || kind == EXIT)
+        $display("LATENCY %s histogram%s", kind_name(kind), histogram_text(kind));
+      if (enforce && maximum[k] > longint'(limit_of(kind))) begin
+        $display("ERROR: %s latency %0d above the limit of %0d cycles", kind_name(kind),
+                 maximum[k], limit_of(kind));
+        failures++;
+      end
+    end
+    if (enforce) begin
+      foreach (over_limit[i])
+      $display(
+          "LATENCY over limit: %s slot %0d from cycle %0d to %0d",
+          kind_name(
+              over_limit[i].kind
+          ),
+          over_limit[i].slot,
+          over_limit[i].start,
+          over_limit[i].stop
+      );
+    end
+    $display(
+        "LATENCY decided %0d BLAS entries and %0d exits, %0d transform hand-offs, %0d dropped at reset",
+        entries_decided, exits_decided, transforms, dropped);
+    $display("LATENCY BLAS root lookups %0d cached and %0d uncached", roots_cached, roots_uncached);
+    if (enforce && (roots_cached == 0 || roots_uncached == 0)) begin
+      $display("ERROR: the case needs both cached and uncached BLAS roots");
+      failures++;
+    end
+
+    // consistency
+    if (count[INSTANCE] > transforms) begin
+      $display("ERROR: %0d instance samples from %0d transform hand-offs", count[INSTANCE],
+               transforms);
+      failures++;
+    end
+    if (count[INSTANCE] + count[EXIT] + dropped + longint'(pending()) != entries_decided + exits_decided)
+    begin
+      $display("ERROR: latency samples %0d and %0d, %0d dropped, %0d pending, for %0d decisions",
+               count[INSTANCE], count[EXIT], dropped, pending(), entries_decided + exits_decided);
+      failures++;
+    end
+    if (pending() != 0) begin
+      $display("ERROR: %0d BLAS entries or exits never reached S1", pending());
+      failures++;
+    end
+    return failures;
+  endfunction
+
+  function automatic int pending();
+    int left;
+    left = 0;
+    foreach (entry_state[s]) left += int'(entry_state[s] == ENTERED) + int'(exit_pending[s]);
+    return left;
+  endfunction
+
+endmodule
