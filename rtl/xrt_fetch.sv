@@ -76,6 +76,7 @@ module xrt_fetch
   status_e s2_status;
   logic s2_replay;
   logic s2_first;
+  logic s2_buffer;
   way_t s2_way;
 
   logic s3_valid;
@@ -83,6 +84,7 @@ module xrt_fetch
   logic s3_error;
   status_e s3_status;
   logic s3_first;
+  logic s3_buffer;
 
   // S1 LOOKUP
 
@@ -140,11 +142,12 @@ module xrt_fetch
   logic [BEATS_PER_LINE-1:0] fill_want;
   logic [BEATS_PER_LINE-1:0] fill_issued;
   beat_data_t [BEATS_PER_LINE-1:0] fill_data;
-  line_data_t replay_data;
+  line_data_t [1:0] replay_data;
   logic deliver_valid;
   logic deliver_urgent;
   fetch_req_t deliver;
   logic deliver_first;
+  logic deliver_buffer;
   logic deliver_error;
   logic deliver_take;
   logic walk_mark_valid;
@@ -224,6 +227,7 @@ module xrt_fetch
       .deliver_urgent (deliver_urgent),
       .deliver        (deliver),
       .deliver_first  (deliver_first),
+      .deliver_buffer (deliver_buffer),
       .deliver_error  (deliver_error),
       .deliver_take   (deliver_take),
       .walk_mark_valid(walk_mark_valid),
@@ -326,6 +330,7 @@ module xrt_fetch
         s2_status <= ST_AXI_READ;
         s2_replay <= 1'b1;
         s2_first  <= deliver_first;
+        s2_buffer <= deliver_buffer;
         s2_way    <= '0;
       end else begin
         s2        <= s1;
@@ -362,7 +367,7 @@ module xrt_fetch
       .en   (s2_valid && !s2_error),
       .we   (s2_first),
       .addr (ram_addr),
-      .wdata(replay_data),
+      .wdata(replay_data[s2_buffer]),
       .rdata(ram_data)
   );
 
@@ -383,6 +388,7 @@ module xrt_fetch
       s3_error  <= s2_error;
       s3_status <= s2_status;
       s3_first  <= s2_first;
+      s3_buffer <= s2_buffer;
     end
   end
 
@@ -392,7 +398,7 @@ module xrt_fetch
   pipe_ray_t ray;
   logic handoff;
 
-  assign line_data = s3_first ? replay_data : ram_data;
+  assign line_data = s3_first ? replay_data[s3_buffer] : ram_data;
   assign ray = ray_rd_data;
   assign handoff = s3_valid && !s3_error;
 

@@ -26,12 +26,13 @@ module xrt_fetch_replay
     output logic       [BEATS_PER_LINE-1:0] fill_want,
     input  logic       [BEATS_PER_LINE-1:0] fill_issued,
     input  beat_data_t [BEATS_PER_LINE-1:0] fill_data,
-    output line_data_t                      replay_data,
+    output line_data_t [               1:0] replay_data,
     // delivery into S2
     output logic                            deliver_valid,
     output logic                            deliver_urgent,
     output fetch_req_t                      deliver,
     output logic                            deliver_first,
+    output logic                            deliver_buffer,
     output logic                            deliver_error,
     input  logic                            deliver_take,
     output logic                            walk_mark_valid,
@@ -92,7 +93,12 @@ module xrt_fetch_replay
     end
   end
 
-  // WALK
+  // WALK AND PENDING WALK
+  // The next complete register's row is read into the other line buffer
+  // while the walk delivers, so a walk can follow the last delivery of the
+  // one before it directly. That read starts once the walk's own row has been
+  // read, and it lands no earlier than the cycle in which the first delivery
+  // of the walk before leaves S3.
 
   logic walk_valid;
   logic [MSHR_W-1:0] walk_index;
@@ -101,14 +107,32 @@ module xrt_fetch_replay
   logic walk_error;
   logic walk_inst;
   logic walk_first;
-  logic [BEATS_PER_LINE-1:0] issued;
+  logic walk_buffer;
+  logic pending_valid;
+  logic [MSHR_W-1:0] pending_index;
+  line_t pending_line;
+  logic pending_error;
+  logic pending_inst;
+  logic [BEATS_PER_LINE-1:0] issued;  // row read of the pending walk, else of the walk
   logic [BEATS_PER_LINE-1:0] landing;
+  logic landing_buffer;
+  logic read_buffer;
   logic [2:0] wait_count;
   logic append_here;
   logic walk_last;
+  logic walk_end;
   slot_t walk_next;
+  logic start_walk;
+  logic start_pending;
+  logic walk_load;
 
-  assign start_take = !walk_valid && start_valid && !data_busy;
+  assign start_walk = !walk_valid && !pending_valid && start_valid && !data_busy;
+  assign start_pending = walk_valid && (!walk_first || issued == '1) && !pending_valid && start_valid
+      && !data_busy;
+  assign start_take = start_walk || start_pending;
+  assign walk_end = deliver_take && walk_last;
+  assign walk_load = pending_valid && (!walk_valid || walk_end);
+  assign read_buffer = (start_take || pending_valid) ? !walk_buffer : walk_buffer;
 
   // An append landing this cycle extends the list behind the waiter being
   // selected, so it is forwarded rather than read back next cycle.
@@ -119,27 +143,30 @@ module xrt_fetch_replay
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_valid <= 1'b0;
-      walk_first <= 1'b0;
-      issued     <= '0;
-      landing    <= '0;
-      wait_count <= '0;
+      walk_valid     <= 1'b0;
+      walk_first     <= 1'b0;
+      walk_buffer    <= 1'b0;
+      pending_valid  <= 1'b0;
+      issued         <= '0;
+      landing        <= '0;
+      landing_buffer <= 1'b0;
+      wait_count     <= '0;
     end else begin
-      landing <= fill_issued;
-      if (start_take) begin
-        walk_valid <= 1'b1;
-        walk_first <= 1'b1;
-        issued     <= fill_issued;
+      landing        <= fill_issued;
+      landing_buffer <= read_buffer;
+      issued         <= start_take ? fill_issued : (issued | fill_issued);
+      pending_valid  <= start_pending || (pending_valid && !walk_load);
+      if (start_walk || walk_load) begin
+        walk_valid  <= 1'b1;
+        walk_first  <= 1'b1;
+        walk_buffer <= !walk_buffer;
+        wait_count  <= '0;
+      end else if (deliver_take) begin
+        walk_first <= 1'b0;
         wait_count <= '0;
-      end else begin
-        issued <= issued | fill_issued;
-        if (deliver_take) begin
-          walk_first <= 1'b0;
-          wait_count <= '0;
-          if (walk_last) walk_valid <= 1'b0;
-        end else if (deliver_valid && advance && wait_count != 3'(StealWait)) begin
-          wait_count <= wait_count + 1'b1;
-        end
+        if (walk_last) walk_valid <= 1'b0;
+      end else if (deliver_valid && advance && wait_count != 3'(StealWait)) begin
+        wait_count <= wait_count + 1'b1;
       end
     end
   end
@@ -151,27 +178,42 @@ module xrt_fetch_replay
   assign inst_append = list_append && append_req.kind == FETCH_INST;
 
   always_ff @(posedge clk) begin
-    if (start_take) begin
+    if (start_walk) begin
       walk_index <= start_index;
       walk_slot  <= head[reg_index_t'(start_index)];
       walk_line  <= start_line;
       walk_error <= start_error;
       walk_inst  <= start_inst || (inst_append && append_index == start_index);
+    end else if (walk_load) begin
+      walk_index <= pending_index;
+      walk_slot  <= head[reg_index_t'(pending_index)];
+      walk_line  <= pending_line;
+      walk_error <= pending_error;
+      walk_inst  <= pending_inst || (inst_append && append_index == pending_index);
     end else begin
       if (deliver_take) walk_slot <= walk_next;
       if (inst_append && append_index == walk_index) walk_inst <= 1'b1;
     end
+    if (start_pending) begin
+      pending_index <= start_index;
+      pending_line  <= start_line;
+      pending_error <= start_error;
+      pending_inst  <= start_inst || (inst_append && append_index == start_index);
+    end else if (inst_append && append_index == pending_index) begin
+      pending_inst <= 1'b1;
+    end
   end
 
-  // REPLAY REGISTER
+  // LINE BUFFERS
 
-  // The row read starts in the cycle the walk is taken.
-  assign fill_row  = start_take ? start_index : walk_index;
-  assign fill_want = start_take ? '1 : (walk_valid && walk_first ? ~issued : '0);
+  // The row read starts in the cycle the register is taken.
+  assign fill_row = start_take ? start_index : (pending_valid ? pending_index : walk_index);
+  assign fill_want = start_take ? '1 :
+      ((pending_valid || (walk_valid && walk_first)) ? ~issued : '0);
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < BEATS_PER_LINE; c++) begin
-      if (landing[c]) replay_data[c*BEAT_BITS+:BEAT_BITS] <= fill_data[c];
+      if (landing[c]) replay_data[landing_buffer][c*BEAT_BITS+:BEAT_BITS] <= fill_data[c];
     end
   end
 
@@ -181,7 +223,7 @@ module xrt_fetch_replay
   waiter_t current;
 
   assign current = waiter[slot_index_t'(walk_slot)];
-  assign deliver_valid = walk_valid && (!walk_first || walk_error || issued == '1);
+  assign deliver_valid = walk_valid && (!walk_first || walk_error || pending_valid || issued == '1);
   assign deliver_urgent = deliver_valid && (walk_inst || wait_count == 3'(StealWait));
   assign deliver = '{
           slot: walk_slot,
@@ -193,10 +235,11 @@ module xrt_fetch_replay
       };
   assign deliver_first = walk_first;
   assign deliver_error = walk_error;
+  assign deliver_buffer = walk_buffer;
 
   assign walk_mark_valid = deliver_take && walk_first;
   assign walk_mark_index = walk_index;
-  assign release_valid = deliver_take && walk_last;
+  assign release_valid = walk_end;
   assign release_index = walk_index;
 
   // OVERFLOW LIST
@@ -245,7 +288,7 @@ module xrt_fetch_replay
           tri_mask: released.tri_mask
       };
 
-  assign busy = walk_valid || overflow_valid;
+  assign busy = walk_valid || pending_valid || overflow_valid;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
