@@ -1,0 +1,149 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by readers who had
+no part in it and worked from the requirements and the plan alone. They
+worked concrete cases through the plan and kept only faults they could show.
+A second reading of the plan added the cases at the end of the table. Each
+row gives the failing case, its severity, what changed, and the test or run
+that covers it now. A row whose test has not landed says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A ray hits set 12 way 2 at S1 while the first delivery of another line
+       installs into set 12 way 2 at S2, and reads the new line's bytes as its
+       node.
+     - high
+     - S1 compares its set and way with the S2 install every cycle, stalled
+       or not, and a hit on the victim way is a miss.
+     - fetch unit test ``victim_hit``; protocol model ``xrt_fetch_pipe``
+   * - A miss register with one waiter makes its last delivery at S2 while a
+       lookup at S1 matches it in the CAM and is appended. The register is
+       freed and the appended ray is never delivered.
+     - high
+     - A register stops matching in the CAM from its first delivery, and a
+       lookup of the line being installed is a hit on the new way.
+     - fetch unit tests ``install_line``, ``append_last``, ``error_same_line``; protocol model ``xrt_fetch_pipe``
+   * - BLAS exit waits for a ring read, the express FIFO and the starvation
+       slot, 5 to 7 cycles against a target of 4.
+     - medium
+     - The exit is decided in traversal control's second stage from depth,
+       boundary and a continuation register, and an empty express FIFO is
+       bypassed.
+     - top-level case ``latency`` (exit at most 4 cycles, measured 3); loaded maximum reported by ``make bench``
+   * - A ray enters a BLAS at depth 8, the BLAS spills the TLAS block, and the
+       exit needs a 400-cycle fill.
+     - high
+     - At BLAS entry the top TLAS entry moves into the continuation register,
+       and a TLAS pop that empties a half starts a background refill.
+     - stack unit test (protocol-model cases); top-level case ``deep_stack``; protocol model ``xrt_stack``
+   * - An instance line queued behind a replay with 12 waiters reaches the
+       transform about 70 cycles after its last beat.
+     - medium
+     - Miss registers with an instance waiter go to the head of the replay
+       queue and steal a pick at once, and transform results go first into
+       traversal control.
+     - fetch unit tests ``inst_jump``, ``inst_start``; top-level case ``latency`` (at most 40 cycles, measured 34)
+   * - Slot 5 ends after "end", a new ray takes slot 5 and sends a candidate,
+       and a duplicate "end" for the old ray commits the new ray's candidate.
+     - high
+     - The handle carries a 4-bit sequence number per slot, the ray waits
+       from the cycle the shader accepts the candidate, and a mismatch is
+       BAD_RESUME.
+     - return unit test (stale and early resumes); top-level cases ``resume_evicted``, ``reset_traffic``
+   * - An error on beat 0 of ID 7 frees register 7, which is reused, and beats
+       1 to 3 of the old burst fill the new line.
+     - high
+     - An error beat only marks the register, which completes at RLAST before
+       its waiters end.
+     - fetch unit tests ``errors``, ``error_same_line``; top-level cases ``axi_read_error``, ``axi_error_any``
+   * - One missed ray among rays that all hit never finds an empty S2 slot.
+     - high
+     - A replay takes the first empty S2 slot or steals a pick after four
+       cycles.
+     - fetch unit test ``steal``
+   * - A ray that skips procedural primitives enters an instance whose BLAS
+       root is a procedural leaf and gets a procedural hit.
+     - high
+     - The skip filters apply wherever the next reference is taken, roots
+       included.
+     - traversal unit test (filtered and procedural BLAS roots); every top-level case starts with a ray whose TLAS root is procedural
+   * - d = (2^-140, 1, 1): 1/dx overflows in FP32 and the box is rejected,
+       where a float64 slab test enters it.
+     - high
+     - The slab datapath works in an extended format with a 10-bit exponent,
+       so nothing overflows or underflows.
+     - box unit test (directed extreme directions and the float64 property on every random node); the reference model repeats every box test in float64
+   * - About 850 lines of TLAS nodes and records against a 256-line cache: with
+       unshared BLASes the hit rate falls well under the 68.75% that 0.8
+       visits a cycle needs.
+     - high
+     - The benchmark scene and ray set are documented, and the reference
+       model's traces through a cache model give the hit rate.
+     - ``make bench``: cache model hit rate 71.6% on the benchmark traces
+   * - An epoch counter that waits for a held epoch caps occupancy when one
+       ray lives long.
+     - high
+     - New rays keep the current epoch while the next is held, so intake never
+       waits on epochs.
+     - scheduler unit test, epoch phase with a long-lived ray
+   * - The starvation slot, other express entries and replay steals add
+       cycles to the instance and exit paths under load.
+     - high
+     - Express bypass, replay priority for instance waiters and transform
+       results first. The latency targets are pipeline latencies, and the
+       loaded maximum is reported.
+     - ``make bench`` reports the loaded maxima of both latencies
+   * - An address adder at S1 followed by a 128-entry CAM and the waiter
+       append came to about 2.8 ns.
+     - medium
+     - Tags and CAM use window-relative line numbers formed by traversal
+       control, and the append moves to S2.
+     - ``make synth SYNTH_TOP=xrt_fetch``: S1 has no adder, and the unit met 2.604 ns by the synthesis estimate before the replay prefetch was added (not rerun since)
+   * - Credits held over the pipe latency need about 42 triangle and 31
+       transform entries, over the flop limit.
+     - medium
+     - The triangle result FIFO is in 1R1W RAM, and the transform writes the
+       object record directly and sends a short result.
+     - the triangle result FIFO is built on the 1R1W RAM wrapper; a benchmark run with counters added to a copy of the testbench saw no fetch stall for credits
+   * - Depth 8 with entries 0 to 7 spilled and their refill in flight: the ray
+       enters a BLAS, the first BLAS push lands in the half being refilled,
+       and TLAS entries 0 to 6 are later lost.
+     - high
+     - The BLAS stack starts at the next half boundary, in the half that does
+       not hold the TLAS top.
+     - stack unit test (BLAS next to the TLAS top); protocol model ``xrt_stack``
+   * - Nine TLAS entries, an instance whose BLAS pushes nine entries and
+       spills the TLAS block: the exit later waits about 350 cycles for a
+       refill.
+     - high
+     - A BLAS uses only its own half and spills and reuses it, so it never
+       spills the TLAS top, and a TLAS pop that empties a half starts the
+       refill.
+     - stack unit test (exit waiting on a held continuation); top-level case ``deep_stack``
+   * - A background refill of slot 5 returns an error while slot 5 waits on
+       a miss register. Ending the ray at once frees the slot, and the replay
+       later hands a node to the slot's next owner.
+     - high
+     - A refill error is recorded and ends the ray at its next step. An error
+       on a dropped refill is only logged.
+     - stack unit test (refill error recorded, ended at the next step); protocol model ``xrt_stack``
+   * - Rows (1, 3, 0), (5, 15, 0), (0, 0, 1 - 2^-24): exactly singular, but
+       the FP32 determinant is 2^-20, so the instance is accepted.
+     - high
+     - The matrix is singular unless its determinant exceeds 2^-20 times the
+       sum of the magnitudes of its terms, which bounds the rounding error.
+     - instance transform unit test, the exactly singular matrix comes out bad
+   * - Direction (0, 0, 2^-130): the FP32 reciprocal overflows, the shear
+       constants become NaN, and the ray passes through every triangle.
+     - high
+     - The shear constants come from the extended reciprocal, and Sz, the
+       scaled z values, T and 1/det stay in the extended format until t, u
+       and v are rounded.
+     - triangle unit test, direction (0, 0, 2^-130) hits at t = 2^120; intake unit test of the shear constants
