@@ -22,10 +22,16 @@ module xrt_fp_add
   logic b_inf;
   logic swap;
   fp32_t larger;
-  logic [30:0] smaller;  // magnitude only
+  logic [FP32_EXP_W-1:0] a_exp;
+  logic [FP32_EXP_W-1:0] b_exp;
+  logic [SIG_W-1:0] a_sig;
+  logic [SIG_W-1:0] b_sig;
+  logic [FP32_EXP_W-1:0] a_minus_b;
+  logic [FP32_EXP_W-1:0] b_minus_a;
+  logic [4:0] distance_ab;
+  logic [4:0] distance_ba;
   logic [FP32_EXP_W-1:0] larger_exp;
-  logic [FP32_EXP_W-1:0] smaller_exp;
-  logic [FP32_EXP_W-1:0] distance;
+  logic [SIG_W-1:0] smaller_sig;
   logic [4:0] distance_clamped;
   logic [SIG_W+ALIGN_MAX-1:0] smaller_wide;
   logic [ALIGN_W-1:0] smaller_aligned;
@@ -44,14 +50,23 @@ module xrt_fp_add
     b_nan = fp_is_nan(b);
     a_inf = fp_is_inf(a);
     b_inf = fp_is_inf(b);
+
+    // both alignment distances are formed beside the compare
+    a_exp = (a[30:23] == '0) ? 8'd1 : a[30:23];
+    b_exp = (b[30:23] == '0) ? 8'd1 : b[30:23];
+    a_sig = {a[30:23] != '0, a[22:0]};
+    b_sig = {b[30:23] != '0, b[22:0]};
+    a_minus_b = a_exp - b_exp;
+    b_minus_a = b_exp - a_exp;
+    distance_ab = (a_minus_b > 8'(ALIGN_MAX)) ? 5'(ALIGN_MAX) : a_minus_b[4:0];
+    distance_ba = (b_minus_a > 8'(ALIGN_MAX)) ? 5'(ALIGN_MAX) : b_minus_a[4:0];
+
     swap = b[30:0] > a[30:0];
     larger = swap ? b : a;
-    smaller = swap ? a[30:0] : b[30:0];
-    larger_exp = (larger[30:23] == '0) ? 8'd1 : larger[30:23];
-    smaller_exp = (smaller[30:23] == '0) ? 8'd1 : smaller[30:23];
-    distance = larger_exp - smaller_exp;
-    distance_clamped = (distance > 8'(ALIGN_MAX)) ? 5'(ALIGN_MAX) : distance[4:0];
-    smaller_wide = {smaller[30:23] != '0, smaller[22:0], ALIGN_MAX'(0)} >> distance_clamped;
+    larger_exp = swap ? b_exp : a_exp;
+    smaller_sig = swap ? a_sig : b_sig;
+    distance_clamped = swap ? distance_ba : distance_ab;
+    smaller_wide = {smaller_sig, ALIGN_MAX'(0)} >> distance_clamped;
     smaller_aligned = {
       smaller_wide[SIG_W+ALIGN_MAX-1-:ALIGN_W-1], smaller_wide[ALIGN_MAX-GUARD_W:0] != '0
     };

@@ -9,8 +9,9 @@ module xrt_fp_mul
     output fp_exact_t exact
 );
 
-  localparam int HALF_W = SIG_W / 2;
-  localparam int PART_W = SIG_W + HALF_W;
+  localparam int SLICE_W = 8;  // multiplier bits of one partial product
+  localparam int SLICES = 3;
+  localparam int PART_W = SIG_W + SLICE_W;
   localparam int SHIFT_W = 6;
   localparam int SHIFT_MAX = 50;  // every product bit is below the round bit
   localparam int PACK_W = 33;
@@ -19,6 +20,8 @@ module xrt_fp_mul
   typedef logic [EXACT_SIG_W-1:0] sig_t;
 
   // STAGE 1: CLASSIFY, PARTIAL PRODUCTS
+  // Slices of eight multiplier bits keep each product tree to eight rows, so
+  // stage 1 has room for the operand selects in front of it.
   logic a_zero;
   logic b_zero;
   logic a_inf;
@@ -39,8 +42,7 @@ module xrt_fp_mul
   logic s1_special;
   exp_t s1_exp;  // exponent of sig = a_sig * b_sig, biased as in fp_exact_t
   logic [5:0] s1_zeros;  // leading zeros of the product, or one fewer
-  logic [PART_W-1:0] s1_part_low;
-  logic [PART_W-1:0] s1_part_high;
+  logic [SLICES-1:0][PART_W-1:0] s1_part;  // a_sig times one slice of b_sig
 
   always_comb begin
     a_zero  = a[30:0] == '0;
@@ -65,8 +67,9 @@ module xrt_fp_mul
     s1_special <= a_inf || b_inf || a_nan || b_nan;
     s1_exp <= exp_t'(a_exp) + exp_t'(b_exp) - exp_t'(254);
     s1_zeros <= a_zeros + b_zeros;
-    s1_part_low <= a_sig * b_sig[HALF_W-1:0];
-    s1_part_high <= a_sig * b_sig[SIG_W-1:HALF_W];
+    for (int slice = 0; slice < SLICES; slice++) begin
+      s1_part[slice] <= a_sig * b_sig[SLICE_W*slice+:SLICE_W];
+    end
   end
 
   // STAGE 2: SUM, NORMALIZE TO BIT 46 OR 47
@@ -104,7 +107,8 @@ module xrt_fp_mul
   endfunction
 
   always_comb begin
-    product = {s1_part_high, HALF_W'(0)} + EXACT_SIG_W'(s1_part_low);
+    product = sig_t'(s1_part[0]) + (sig_t'(s1_part[1]) << SLICE_W) +
+        (sig_t'(s1_part[2]) << (2 * SLICE_W));
     product_shifted = product << s1_zeros;
     unbiased_high = s1_exp + exp_t'(1) - exp_t'(s1_zeros);
     biased_high = (EXACT_EXP_W + 1)'(unbiased_high) + (EXACT_EXP_W + 1)'(FP32_BIAS);
@@ -182,6 +186,10 @@ module xrt_fp_mul
   always_ff @(posedge clk) begin
     y <= result;
     exact <= exact_result;
+  end
+
+  if (SLICES * SLICE_W != SIG_W) begin : g_bad_slices
+    $error("%0d slices of %0d bits do not cover the significand", SLICES, SLICE_W);
   end
 
 `ifndef SYNTHESIS

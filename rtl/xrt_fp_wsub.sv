@@ -59,17 +59,18 @@ module xrt_fp_wsub
   sig_t larger_sig;
   sig_t smaller_sig;
   exp_t larger_exp;
-  exp_t distance;
+  logic [ALIGN_W-1:0] distance_pq;
+  logic [ALIGN_W-1:0] distance_qp;
   logic [ALIGN_W-1:0] distance_clamped;
   logic [EXACT_SIG_W+WINDOW_LOW+ALIGN_MAX-1:0] smaller_wide;
   logic [WINDOW_W-2:0] smaller_window;
-  logic [NEAR_W:0] near_pq_same;  // the top bit is the sign
+  logic [NEAR_W:0] near_pq_same;  // the top bit is the borrow
   logic [NEAR_W-1:0] near_qp_same;
   logic [NEAR_W-1:0] near_pq_above;
   logic [NEAR_W-1:0] near_qp_above;
+  logic p_above;
+  logic q_above;
   logic near;
-  logic [NEAR_W-1:0] near_difference;
-  logic near_sign;
 
   logic s1_special;
   logic s1_both_zero;
@@ -77,11 +78,17 @@ module xrt_fp_wsub
   logic s1_near;
   logic s1_subtract;
   logic s1_far_sign;
-  logic s1_near_sign;
+  logic s1_p_sign;
+  logic s1_q_sign;
   exp_t s1_exp;
   sig_t s1_larger_sig;
   logic [WINDOW_W-2:0] s1_smaller_window;
-  logic [NEAR_W-1:0] s1_near_difference;
+  logic s1_near_above;  // exponents differ by one
+  logic s1_q_above;
+  logic s1_near_borrow;  // equal exponents and q is larger
+  logic [NEAR_W-1:0] s1_near_above_difference;
+  logic [NEAR_W-1:0] s1_near_pq_difference;
+  logic [NEAR_W-1:0] s1_near_qp_difference;
 
   always_comb begin
     p_exp = exp_t'(p.exp);
@@ -95,8 +102,9 @@ module xrt_fp_wsub
     larger_sig = p_first ? p.sig : q.sig;
     smaller_sig = p_first ? (q.zero ? '0 : q.sig) : (p.zero ? '0 : p.sig);
     larger_exp = p_first ? p_exp : q_exp;
-    distance = p_first ? p_minus_q : q_minus_p;
-    distance_clamped = (distance > exp_t'(ALIGN_MAX)) ? ALIGN_W'(ALIGN_MAX) : ALIGN_W'(distance);
+    distance_pq = (p_minus_q > exp_t'(ALIGN_MAX)) ? ALIGN_W'(ALIGN_MAX) : ALIGN_W'(p_minus_q);
+    distance_qp = (q_minus_p > exp_t'(ALIGN_MAX)) ? ALIGN_W'(ALIGN_MAX) : ALIGN_W'(q_minus_p);
+    distance_clamped = p_first ? distance_pq : distance_qp;
     smaller_wide = {smaller_sig, (WINDOW_LOW + ALIGN_MAX)'(0)} >> distance_clamped;
     smaller_window = {
       smaller_wide[EXACT_SIG_W+WINDOW_LOW+ALIGN_MAX-1-:WINDOW_W-2], smaller_wide[ALIGN_MAX:0] != '0
@@ -107,23 +115,13 @@ module xrt_fp_wsub
     near_qp_same = {q.sig, 1'b0} - {p.sig, 1'b0};
     near_pq_above = {p.sig, 1'b0} - {1'b0, q.sig};
     near_qp_above = {q.sig, 1'b0} - {1'b0, p.sig};
-    near = subtract && !p.zero && !q.zero &&
-        (p_minus_q == exp_t'(0) || p_minus_q == exp_t'(1) || q_minus_p == exp_t'(1));
-    if (p_minus_q == exp_t'(1)) begin
-      near_difference = near_pq_above;
-      near_sign = p.sign;
-    end else if (q_minus_p == exp_t'(1)) begin
-      near_difference = near_qp_above;
-      near_sign = !q.sign;
-    end else if (!near_pq_same[NEAR_W]) begin
-      near_difference = NEAR_W'(near_pq_same);
-      near_sign = p.sign;
-    end else begin
-      near_difference = near_qp_same;
-      near_sign = !q.sign;
-    end
+    p_above = p_minus_q == exp_t'(1);
+    q_above = q_minus_p == exp_t'(1);
+    near = subtract && !p.zero && !q.zero && (p_minus_q == exp_t'(0) || p_above || q_above);
   end
 
+  // Both equal-exponent differences are registered and stage 2 picks one by
+  // the borrow, so the borrow of a 49-bit subtract drives no select here.
   always_ff @(posedge clk) begin
     s1_special <= p.special || q.special;
     s1_both_zero <= p.zero && q.zero;
@@ -131,33 +129,50 @@ module xrt_fp_wsub
     s1_near <= near;
     s1_subtract <= subtract;
     s1_far_sign <= p_first ? p.sign : !q.sign;
-    s1_near_sign <= near_sign;
+    s1_p_sign <= p.sign;
+    s1_q_sign <= q.sign;
     s1_exp <= larger_exp;
     s1_larger_sig <= larger_sig;
     s1_smaller_window <= smaller_window;
-    s1_near_difference <= near_difference;
+    s1_near_above <= p_above || q_above;
+    s1_q_above <= q_above;
+    s1_near_borrow <= near_pq_same[NEAR_W];
+    s1_near_above_difference <= p_above ? near_pq_above : near_qp_above;
+    s1_near_pq_difference <= NEAR_W'(near_pq_same);
+    s1_near_qp_difference <= near_qp_same;
   end
 
   // STAGE 2: FAR SUM WITH BINARY64 ROUNDING, NEAR NORMALIZATION
-  // The sum and its three rounded versions are formed side by side, one per
-  // possible leading bit, so the binary64 increment needs no second adder.
-  localparam logic [WINDOW_W-1:0] ULP_LOW = WINDOW_W'(1) << 2;  // leading bit 54
-  localparam logic [WINDOW_W-1:0] ULP_MID = WINDOW_W'(1) << 3;  // leading bit 55
-  localparam logic [WINDOW_W-1:0] ULP_HIGH = WINDOW_W'(1) << 4;  // leading bit 56
+  // The larger operand has zeros below bit WINDOW_LOW, so the low bits of the
+  // sum and the carry into each double lsb come from the smaller one alone.
+  // Each rounded sum is then an add of the upper slices with a small carry
+  // in, formed in parallel with the plain sum instead of after it.
+  localparam int LSB_LOW = 2;  // double lsb when the leading bit is 54
+  localparam int LSB_MID = 3;  // leading bit 55
+  localparam int LSB_HIGH = 4;  // leading bit 56
+  localparam int LEAD_OFFSETS = 3;
 
   logic [WINDOW_W-1:0] far_larger;
   logic [WINDOW_W-1:0] far_smaller;
   logic [WINDOW_W-1:0] far_sum;
-  logic [WINDOW_W-4:0] far_up_low;  // rounded sums from the binary64 lsb up
-  logic [WINDOW_W-4:0] far_up_mid;
-  logic [WINDOW_W-5:0] far_up_high;
+  logic [WINDOW_W-1:0] far_addend;  // the smaller operand, inverted to subtract
   logic up_low;
   logic up_mid;
   logic up_high;
-  logic [DOUBLE_W:0] far_double;  // one extra bit for a carry out of the rounding
-  exp_t far_exp;
+  logic [1:0] carry_low;  // one for the subtract, less the borrow, plus the rounding
+  logic [1:0] carry_mid;
+  logic [1:0] carry_high;
+  logic [DOUBLE_W:0] far_round_low;  // one extra bit for a carry out of the rounding
+  logic [DOUBLE_W:0] far_round_mid;
+  logic [DOUBLE_W-1:0] far_round_high;
+  logic [DOUBLE_W:0] far_double;
+  logic [1:0] far_offset;
   logic [DOUBLE_W-1:0] far_normal;
-  exp_t far_lead_exp;
+  round_t [LEAD_OFFSETS-1:0] far_info;  // for leading exponents s1_exp + 0, 1, 2
+  round_t far_round;
+  logic near_q_larger;
+  logic near_sign;
+  logic [NEAR_W-1:0] near_difference;
   logic [NEAR_ZEROS_W-1:0] near_zeros;
   logic [NEAR_W-1:0] near_normal;
   exp_t near_lead_exp;
@@ -169,67 +184,91 @@ module xrt_fp_wsub
   logic [DOUBLE_W-1:0] s2_double;
   round_t s2_round;
 
+  function automatic logic borrow_below(logic [WINDOW_W-1:0] smaller, int lsb);
+    return (smaller & ~({WINDOW_W{1'b1}} << lsb)) != '0;
+  endfunction
+
   always_comb begin
-    far_larger  = {1'b0, s1_larger_sig, WINDOW_LOW'(0)};
+    far_larger = {1'b0, s1_larger_sig, WINDOW_LOW'(0)};
     far_smaller = {1'b0, s1_smaller_window};
-    if (s1_subtract) begin
-      far_sum = far_larger - far_smaller;
-      far_up_low = (WINDOW_W - 3)'((far_larger - far_smaller + ULP_LOW) >> 2);
-      far_up_mid = (WINDOW_W - 3)'((far_larger - far_smaller + ULP_MID) >> 3);
-      far_up_high = (WINDOW_W - 4)'((far_larger - far_smaller + ULP_HIGH) >> 4);
-    end else begin
-      far_sum = far_larger + far_smaller;
-      far_up_low = (WINDOW_W - 3)'((far_larger + far_smaller + ULP_LOW) >> 2);
-      far_up_mid = (WINDOW_W - 3)'((far_larger + far_smaller + ULP_MID) >> 3);
-      far_up_high = (WINDOW_W - 4)'((far_larger + far_smaller + ULP_HIGH) >> 4);
-    end
+    far_addend = s1_subtract ? ~far_smaller : far_smaller;
+    far_sum = far_larger + far_addend + WINDOW_W'(s1_subtract);
 
     // round to nearest even at the binary64 lsb of each leading position
     up_high = far_sum[3] && (far_sum[2:0] != '0 || far_sum[4]);
-    up_mid  = far_sum[2] && (far_sum[1:0] != '0 || far_sum[3]);
-    up_low  = far_sum[1] && (far_sum[0] || far_sum[2]);
+    up_mid = far_sum[2] && (far_sum[1:0] != '0 || far_sum[3]);
+    up_low = far_sum[1] && (far_sum[0] || far_sum[2]);
+    carry_low = 2'(s1_subtract && !borrow_below(far_smaller, LSB_LOW)) + 2'(up_low);
+    carry_mid = 2'(s1_subtract && !borrow_below(far_smaller, LSB_MID)) + 2'(up_mid);
+    carry_high = 2'(s1_subtract && !borrow_below(far_smaller, LSB_HIGH)) + 2'(up_high);
+    far_round_low = (DOUBLE_W + 1)'(far_larger[WINDOW_W-1:LSB_LOW] +
+        far_addend[WINDOW_W-1:LSB_LOW] + (WINDOW_W - LSB_LOW)'(carry_low));
+    far_round_mid = (DOUBLE_W + 1)'(far_larger[WINDOW_W-1:LSB_MID] +
+        far_addend[WINDOW_W-1:LSB_MID] + (WINDOW_W - LSB_MID)'(carry_mid));
+    far_round_high = far_larger[WINDOW_W-1:LSB_HIGH] + far_addend[WINDOW_W-1:LSB_HIGH] +
+        (WINDOW_W - LSB_HIGH)'(carry_high);
+
+    // Only the leading bit picks the rounded sum. A carry out of the rounding
+    // leaves exactly a power of two one place up, and it cannot happen when
+    // bit 56 leads because the sum stays below 2^57 - 2^8.
     if (far_sum[WINDOW_W-1]) begin
-      far_double = {1'b0, up_high ? far_up_high : far_sum[WINDOW_W-1:4]};
-      far_exp = s1_exp + exp_t'(2);
+      far_double = {1'b0, far_round_high};
+      far_offset = 2'd2;
     end else if (far_sum[WINDOW_W-2]) begin
-      far_double = up_mid ? far_up_mid : {1'b0, far_sum[WINDOW_W-2:3]};
-      far_exp = s1_exp + exp_t'(1);
+      far_double = far_round_mid;
+      far_offset = 2'd1;
     end else begin
-      far_double = up_low ? far_up_low : {1'b0, far_sum[WINDOW_W-3:2]};
-      far_exp = s1_exp;
+      far_double = far_round_low;
+      far_offset = 2'd0;
     end
-
-    // a carry out of the rounding leaves exactly a power of two
     if (far_double[DOUBLE_W]) begin
-      far_normal   = {1'b1, (DOUBLE_W - 1)'(0)};
-      far_lead_exp = far_exp + exp_t'(1);
+      far_normal = {1'b1, (DOUBLE_W - 1)'(0)};
+      far_offset = far_offset + 2'd1;
     end else begin
-      far_normal   = far_double[DOUBLE_W-1:0];
-      far_lead_exp = far_exp;
+      far_normal = far_double[DOUBLE_W-1:0];
     end
 
+    // rounding figures of every leading exponent, formed beside the sum
+    for (int k = 0; k < LEAD_OFFSETS; k++) begin
+      far_info[k] = round_info(s1_exp + exp_t'(k));
+    end
+    case (far_offset)
+      2'd0: far_round = far_info[0];
+      2'd1: far_round = far_info[1];
+      default: far_round = far_info[2];
+    endcase
+
+    near_q_larger = s1_near_above ? s1_q_above : s1_near_borrow;
+    near_sign = near_q_larger ? !s1_q_sign : s1_p_sign;
+    if (s1_near_above) begin
+      near_difference = s1_near_above_difference;
+    end else if (s1_near_borrow) begin
+      near_difference = s1_near_qp_difference;
+    end else begin
+      near_difference = s1_near_pq_difference;
+    end
     near_zeros = NEAR_ZEROS_W'(NEAR_W);
     for (int i = 0; i < NEAR_W; i++) begin
-      if (s1_near_difference[i]) begin
+      if (near_difference[i]) begin
         near_zeros = NEAR_ZEROS_W'(NEAR_W - 1 - i);
       end
     end
-    near_normal   = s1_near_difference << near_zeros;
+    near_normal   = near_difference << near_zeros;
     near_lead_exp = s1_exp + exp_t'(1) - exp_t'(near_zeros);
   end
 
   always_ff @(posedge clk) begin
     s2_special <= s1_special;
-    s2_zero <= s1_both_zero || (s1_near && s1_near_difference == '0);
+    s2_zero <= s1_both_zero || (s1_near && near_difference == '0);
     s2_zero_sign <= s1_both_zero && s1_zero_sign;
     if (s1_near) begin
-      s2_sign   <= s1_near_sign;
+      s2_sign   <= near_sign;
       s2_double <= {near_normal, (DOUBLE_W - NEAR_W)'(0)};
       s2_round  <= round_info(near_lead_exp);
     end else begin
       s2_sign   <= s1_far_sign;
       s2_double <= far_normal;
-      s2_round  <= round_info(far_lead_exp);
+      s2_round  <= far_round;
     end
   end
 
@@ -273,6 +312,10 @@ module xrt_fp_wsub
 `ifndef SYNTHESIS
   // ASSERTIONS
   assert property (@(posedge clk) fp_is_nan(result) |-> result == FP32_QNAN);
+  // The far sum of a normalized far pair never rounds past bit 56.
+  assert property (@(posedge clk)
+      !s1_special && !s1_near && s1_larger_sig[EXACT_SIG_W-1] && far_sum[WINDOW_W-1]
+      |-> far_round_high[DOUBLE_W-1]);
 `endif
 
 endmodule

@@ -26,8 +26,13 @@ module xrt_xf_add
   logic b_inf;
   logic swap;
   xf_t larger;
-  logic [XF_W-2:0] smaller;  // magnitude only
-  logic [XF_EXP_W-1:0] distance;
+  logic [SIG_W-1:0] a_sig;  // zero for a zero operand
+  logic [SIG_W-1:0] b_sig;
+  logic [XF_EXP_W-1:0] a_minus_b;
+  logic [XF_EXP_W-1:0] b_minus_a;
+  logic [4:0] distance_ab;
+  logic [4:0] distance_ba;
+  logic [SIG_W-1:0] smaller_sig;
   logic [4:0] distance_clamped;
   logic [SIG_W+ALIGN_MAX-1:0] smaller_wide;
   logic [ALIGN_W-1:0] smaller_aligned;
@@ -46,18 +51,23 @@ module xrt_xf_add
     b_nan = xf_is_nan(b);
     a_inf = xf_is_inf(a);
     b_inf = xf_is_inf(b);
+
+    // both alignment distances are formed beside the compare
+    a_sig = xf_is_zero(a) ? '0 : {1'b1, a[22:0]};
+    b_sig = xf_is_zero(b) ? '0 : {1'b1, b[22:0]};
+    a_minus_b = a[32:23] - b[32:23];
+    b_minus_a = b[32:23] - a[32:23];
+    distance_ab = (a_minus_b > 10'(ALIGN_MAX)) ? 5'(ALIGN_MAX) : a_minus_b[4:0];
+    distance_ba = (b_minus_a > 10'(ALIGN_MAX)) ? 5'(ALIGN_MAX) : b_minus_a[4:0];
+
     swap = b[32:0] > a[32:0];
     larger = swap ? b : a;
-    smaller = swap ? a[32:0] : b[32:0];
-    distance = larger[32:23] - smaller[32:23];
-    distance_clamped = (distance > 10'(ALIGN_MAX)) ? 5'(ALIGN_MAX) : distance[4:0];
-    smaller_wide = {smaller[32:23] != '0, smaller[22:0], ALIGN_MAX'(0)} >> distance_clamped;
+    smaller_sig = swap ? a_sig : b_sig;
+    distance_clamped = swap ? distance_ba : distance_ab;
+    smaller_wide = {smaller_sig, ALIGN_MAX'(0)} >> distance_clamped;
     smaller_aligned = {
       smaller_wide[SIG_W+ALIGN_MAX-1-:ALIGN_W-1], smaller_wide[ALIGN_MAX-GUARD_W:0] != '0
     };
-    if (smaller[32:23] == '0) begin
-      smaller_aligned = '0;
-    end
   end
 
   always_ff @(posedge clk) begin

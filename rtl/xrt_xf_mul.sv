@@ -8,8 +8,9 @@ module xrt_xf_mul
     output xf_t  y
 );
 
-  localparam int HALF_W = SIG_W / 2;
-  localparam int PART_W = SIG_W + HALF_W;
+  localparam int SLICE_W = 8;  // multiplier bits of one partial product
+  localparam int SLICES = 3;
+  localparam int PART_W = SIG_W + SLICE_W;
   localparam int RESULT_EXP_W = XF_EXP_W + 2;
   localparam int PACK_W = RESULT_EXP_W + FRAC_W;
   localparam int XF_EXP_MAX = 1023;
@@ -17,6 +18,8 @@ module xrt_xf_mul
   typedef logic signed [RESULT_EXP_W-1:0] result_exp_t;
 
   // STAGE 1: CLASSIFY, PARTIAL PRODUCTS
+  // Slices of eight multiplier bits keep each product tree to eight rows, so
+  // stage 1 has room for the operand selects in front of it.
   logic a_zero;
   logic b_zero;
   logic a_inf;
@@ -31,8 +34,7 @@ module xrt_xf_mul
   logic s1_inf;
   logic s1_zero;
   result_exp_t s1_exp;  // biased exponent when bit 46 of the product leads
-  logic [PART_W-1:0] s1_part_low;
-  logic [PART_W-1:0] s1_part_high;
+  logic [SLICES-1:0][PART_W-1:0] s1_part;  // a_sig times one slice of b_sig
 
   always_comb begin
     a_zero = xf_is_zero(a);
@@ -47,12 +49,13 @@ module xrt_xf_mul
 
   always_ff @(posedge clk) begin
     s1_sign <= a[33] ^ b[33];
-    s1_nan <= a_nan || b_nan || (a_inf && b_zero) || (a_zero && b_inf);
-    s1_inf <= a_inf || b_inf;
+    s1_nan  <= a_nan || b_nan || (a_inf && b_zero) || (a_zero && b_inf);
+    s1_inf  <= a_inf || b_inf;
     s1_zero <= a_zero || b_zero;
-    s1_exp <= result_exp_t'(a[32:23]) + result_exp_t'(b[32:23]) - result_exp_t'(XF_BIAS);
-    s1_part_low <= a_sig * b_sig[HALF_W-1:0];
-    s1_part_high <= a_sig * b_sig[SIG_W-1:HALF_W];
+    s1_exp  <= result_exp_t'(a[32:23]) + result_exp_t'(b[32:23]) - result_exp_t'(XF_BIAS);
+    for (int slice = 0; slice < SLICES; slice++) begin
+      s1_part[slice] <= a_sig * b_sig[SLICE_W*slice+:SLICE_W];
+    end
   end
 
   // STAGE 2: SUM, PICK THE ROUNDING POSITION
@@ -69,7 +72,8 @@ module xrt_xf_mul
   logic s2_sticky;
 
   always_comb begin
-    product   = {s1_part_high, HALF_W'(0)} + EXACT_SIG_W'(s1_part_low);
+    product = EXACT_SIG_W'(s1_part[0]) + (EXACT_SIG_W'(s1_part[1]) << SLICE_W) +
+        (EXACT_SIG_W'(s1_part[2]) << (2 * SLICE_W));
     lead_high = product[EXACT_SIG_W-1];
   end
 
@@ -114,6 +118,10 @@ module xrt_xf_mul
 
   always_ff @(posedge clk) begin
     y <= result;
+  end
+
+  if (SLICES * SLICE_W != SIG_W) begin : g_bad_slices
+    $error("%0d slices of %0d bits do not cover the significand", SLICES, SLICE_W);
   end
 
 `ifndef SYNTHESIS
