@@ -69,6 +69,53 @@ module xrt_return
     return status >= ST_BAD_ORIGIN && status <= ST_STACK_OVERFLOW;
   endfunction
 
+  // Bit i is set when any bit below i is set. The decrement borrows up to the
+  // lowest set bit, and the synthesis sizes its borrow chain to the slack.
+  function automatic slot_vec_t any_below(slot_vec_t vector);
+    return ~(vector ^ (vector - slot_vec_t'(1)));
+  endfunction
+
+  function automatic index_t onehot_index(slot_vec_t onehot);
+    index_t index;
+    index = '0;
+    for (int position = 0; position < NUM_SLOTS; position++) begin
+      if (onehot[position]) begin
+        index = index | index_t'(position);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic slot_vec_t slot_bit(slot_t slot);
+    return slot_vec_t'(1) << slot_index(slot);
+  endfunction
+
+  // Round-robin pick: the first request above the last grant, else the first
+  // request. The mask holds the slots above the last grant, and both searches
+  // run side by side, so no slot index is decoded on the way to the grant.
+  typedef struct packed {
+    slot_vec_t grant;
+    slot_vec_t next_mask;
+  } pick_t;
+
+  function automatic pick_t round_robin(slot_vec_t request, slot_vec_t mask);
+    pick_t pick;
+    slot_vec_t upper;
+    slot_vec_t upper_below;
+    slot_vec_t request_below;
+    upper = request & mask;
+    upper_below = any_below(upper);
+    request_below = any_below(request);
+    if (upper != '0) begin
+      pick.grant = upper & ~upper_below;
+      pick.next_mask = upper_below;
+    end else begin
+      pick.grant = request & ~request_below;
+      pick.next_mask = request_below;
+    end
+    return pick;
+  endfunction
+
   // SLOT STATE
 
   slot_vec_t pending_q;  // message stored, not yet read
@@ -86,6 +133,8 @@ module xrt_return
   slot_resp_t queue_out;
   logic [QUEUE_COUNT_W-1:0] queue_count;
   logic credit_ok;
+  slot_vec_t pending_mask_q;
+  pick_t pending_pick;
   slot_vec_t pending_grant;
   index_t pending_index;
   logic take;
@@ -99,16 +148,17 @@ module xrt_return
   assign credit_ok = (32'(queue_count) + 32'(sel_valid_q) + 32'(build_valid_q)) < QUEUE_DEPTH;
   assign take = credit_ok && (|pending_q);
 
-  xrt_rr_arb #(
-      .N(NUM_SLOTS)
-  ) u_pending_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (pending_q),
-      .advance    (take),
-      .grant      (pending_grant),
-      .grant_index(pending_index)
-  );
+  assign pending_pick = round_robin(pending_q, pending_mask_q);
+  assign pending_grant = pending_pick.grant;
+  assign pending_index = onehot_index(pending_grant);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_mask_q <= '1;
+    end else if (take) begin
+      pending_mask_q <= pending_pick.next_mask;
+    end
+  end
 
   // MESSAGE STORE
 
@@ -150,7 +200,7 @@ module xrt_return
       sel_valid_q <= take;
       if (take) begin
         sel_slot_q  <= pending_index;
-        sel_final_q <= final_q[pending_index];
+        sel_final_q <= |(final_q & pending_grant);
       end
       build_valid_q <= sel_valid_q;
       if (sel_valid_q) begin
@@ -350,8 +400,12 @@ module xrt_return
   // SLOT STATE UPDATES
 
   logic cmd_taken;
+  slot_vec_t pending_clear;
+  slot_vec_t pending_set;
 
   assign cmd_taken = check_valid && check_good && cmd_in_ready;
+  assign pending_clear = take ? pending_grant : '0;
+  assign pending_set = done_valid ? slot_bit(done.slot) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -360,12 +414,9 @@ module xrt_return
       waiting_q <= '0;
       seq_q <= '0;
     end else begin
-      if (take) begin
-        pending_q[pending_index] <= 1'b0;
-      end
+      pending_q <= (pending_q & ~pending_clear) | pending_set;
       if (done_valid) begin
-        pending_q[slot_index(done.slot)] <= 1'b1;
-        final_q[slot_index(done.slot)]   <= done.kind == RESP_FINAL;
+        final_q[slot_index(done.slot)] <= done.kind == RESP_FINAL;
       end
       if (build_valid_q) begin
         seq_q[build_slot_q] <= build_seq;
@@ -381,39 +432,40 @@ module xrt_return
 
   // SLOT RELEASE
 
+  // The busy flags are registered here. A slot raises its flag with its
+  // spill writes, which are issued before its done message, and at least
+  // four cycles pass from done to the acceptance that sets release_q.
+  slot_vec_t axi_busy_q;
+  slot_vec_t release_set;
   slot_vec_t release_ready;
+  slot_vec_t release_mask_q;
+  pick_t release_pick;
   slot_vec_t release_grant;
   index_t release_index;
   logic release_take;
   logic free_valid_q;
   slot_t free_slot_q;
 
-  assign release_ready = release_q & ~slot_axi_busy;
+  assign release_set   = accept_final && resp_from_slot_q ? slot_bit(resp_q.handle.slot) : '0;
+  assign release_ready = release_q & ~axi_busy_q;
   assign release_take  = |release_ready;
-
-  xrt_rr_arb #(
-      .N(NUM_SLOTS)
-  ) u_release_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (release_ready),
-      .advance    (release_take),
-      .grant      (release_grant),
-      .grant_index(release_index)
-  );
+  assign release_pick  = round_robin(release_ready, release_mask_q);
+  assign release_grant = release_pick.grant;
+  assign release_index = onehot_index(release_grant);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      axi_busy_q <= '0;
+      release_mask_q <= '1;
       release_q <= '0;
       free_valid_q <= 1'b0;
       free_slot_q <= '0;
     end else begin
+      axi_busy_q <= slot_axi_busy;
       if (release_take) begin
-        release_q[release_index] <= 1'b0;
+        release_mask_q <= release_pick.next_mask;
       end
-      if (accept_final && resp_from_slot_q) begin
-        release_q[slot_index(resp_q.handle.slot)] <= 1'b1;
-      end
+      release_q <= (release_q & ~release_grant) | release_set;
       free_valid_q <= release_take;
       if (release_take) begin
         free_slot_q <= slot_t'(release_index);
@@ -513,9 +565,18 @@ module xrt_return
   ) && pending_grant[pending_index])
   else $error("message pick without a single grant");
 
+  assert property (@(posedge clk) disable iff (!rst_n) release_take |-> $onehot(release_grant))
+  else $error("release pick without a single grant");
+
   assert property (@(posedge clk) disable iff (!rst_n)
       release_take |-> release_grant[release_index])
-  else $error("release pick without a grant");
+  else $error("release index differs from the grant");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_grant & ~pending_q) == '0)
+  else $error("message grant without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (release_grant & ~release_ready) == '0)
+  else $error("release grant without a request");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
