@@ -205,10 +205,6 @@ module xrt_ctrl
     end else begin
       case (addr)
         ADDR_CTRL: read_value[CTRL_ENABLE] = enable_q;
-        ADDR_STATUS: begin
-          read_value[0] = idle;
-          read_value[24:16] = slots_in_use;
-        end
         ADDR_VERSION: read_value = VERSION;
         ADDR_WINDOW_BASE_LO: read_value[31:WINDOW_SHIFT] = window_base_lo_q;
         ADDR_WINDOW_BASE_HI: read_value[HI_W-1:0] = window_base_hi_q;
@@ -241,13 +237,25 @@ module xrt_ctrl
     end
   end
 
+  // The status bits come from other units late in the cycle. They join the
+  // read data after the register mux and stay out of the write merge.
+  logic [31:0] status_value;
+
+  always_comb begin
+    status_value = '0;
+    if (addr == ADDR_STATUS) begin
+      status_value[0] = idle;
+      status_value[24:16] = slots_in_use;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdata_q  <= '0;
       slverr_q <= 1'b0;
       pop_ok_q <= 1'b0;
     end else if (setup) begin
-      rdata_q  <= apb_req.pwrite || !is_mapped(addr) ? '0 : read_value;
+      rdata_q  <= apb_req.pwrite || !is_mapped(addr) ? '0 : read_value | status_value;
       slverr_q <= setup_error;
       pop_ok_q <= !apb_req.pwrite && addr == ADDR_LOG_HEAD1 && log_valid;
     end
