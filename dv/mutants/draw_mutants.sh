@@ -9,7 +9,7 @@ cd "$(dirname "$0")/../.."
 seed=$1 count=$2 kind=$3 test=$4
 shift 4
 table=dv/mutants/mutants.tsv
-[ -f "$table" ] || printf 'id\tfile\tline\tkind\ttest\told\tnew\n' > "$table"
+[ -f "$table" ] || printf '# Deliberate one-line test faults, applied only to copies of the tree by run_mutants.sh.\nid\tfile\tline\tkind\ttest\told\tnew\n' > "$table"
 
 # Fixed operator list, tried in this order on each drawn line.
 operators=(
@@ -49,7 +49,7 @@ is_nonblocking() {
   return 0
 }
 
-next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+next_id=$(( $(grep -v "^#" "$table" | tail -n +2 | wc -l) + 1 ))
 added=0
 while read -r place; do
   [ "$added" -lt "$count" ] || break

@@ -51,7 +51,7 @@ export -f run_one
 export root work
 
 [ -f "$table" ] && [ -f "$active" ] || { echo "mutant table or active list missing"; exit 1; }
-rows=$(tail -n +2 "$table" | awk -F'\t' 'NR==FNR { on[$1] = 1; next } on[$5]' "$active" -)
+rows=$(grep -v "^#" "$table" | tail -n +2 | awk -F'\t' 'NR==FNR { on[$1] = 1; next } on[$5]' "$active" -)
 [ -n "$rows" ] || { echo "no active mutants"; exit 1; }
 
 results=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind test old new; do

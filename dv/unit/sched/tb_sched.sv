@@ -53,6 +53,7 @@ module tb_sched;
   longint turn_picks = 0;
   longint bypass_seen = 0;
   longint max_wait = 0;
+  longint unpushed_frees = 0;
 
   function automatic void check(input bit ok, input string what);
     if (!ok) begin
@@ -254,10 +255,12 @@ module tb_sched;
         if (express_path[s]) express_queue.push_back(s);
       end
 
+      // A ray that ends before its first push frees a slot that took no class.
       if (free_valid) begin
         automatic int s = int'(free_slot);
-        check(state[s] == FLIGHT, "free of a slot that is not in flight");
-        live[epoch_of[s]]--;
+        check(state[s] != QUEUED, "free of a queued slot");
+        if (state[s] == FLIGHT) live[epoch_of[s]]--;
+        else unpushed_frees++;
         state[s] = IDLE;
       end
     end
@@ -269,6 +272,7 @@ module tb_sched;
   int express_percent = 0;
   int first_percent = 50;
   int free_percent = 0;
+  int unpushed_percent = 0;
   int ready_percent = 100;
 
   function automatic int random_slot(state_e wanted, int avoid);
@@ -311,6 +315,13 @@ module tb_sched;
       end
       if ($urandom % 100 < free_percent) begin
         automatic int slot = random_slot(FLIGHT, pushed);
+        if (slot >= 0) begin
+          free_valid = 1'b1;
+          free_slot  = slot_t'(slot);
+        end
+      end
+      if (!free_valid && $urandom % 100 < unpushed_percent) begin
+        automatic int slot = random_slot(IDLE, pushed);
         if (slot >= 0) begin
           free_valid = 1'b1;
           free_slot  = slot_t'(slot);
@@ -375,6 +386,7 @@ module tb_sched;
     express_percent = 10;
     first_percent = 40;
     free_percent = 25;
+    unpushed_percent = 10;
     ready_percent = strict_mode ? 100 : 60;
     random_traffic = 1'b1;
     cycles(length);
@@ -498,6 +510,84 @@ module tb_sched;
              current_epoch);
   endtask
 
+  task automatic push_one(int slot, bit first, bit express);
+    @(negedge clk);
+    idle_inputs();
+    drive_push(slot, first, express);
+    @(negedge clk);
+    idle_inputs();
+  endtask
+
+  task automatic free_one(int slot);
+    @(negedge clk);
+    idle_inputs();
+    free_valid = 1'b1;
+    free_slot  = slot_t'(slot);
+    @(negedge clk);
+    idle_inputs();
+  endtask
+
+  // Slots freed with no push in between must leave the age classes alone. An
+  // old ray on the highest slot keeps the oldest class live while a
+  // neighbour of the same epoch ends twice, the second time as a ray that
+  // never reached its first push. The epochs then go once round the classes,
+  // and the old ray must still be picked ahead of a new ray on a lower slot.
+  task automatic phase_unpushed();
+    int old_ray = SLOTS - 1;
+    int new_ray = 1;
+    int others[4] = '{0, 3, 4, 5};
+    longint frees_before = unpushed_frees;
+    longint checks_before;
+    $display("frees of slots that were never pushed");
+    restart(1'b1);
+    push_one(old_ray, 1'b1, 1'b0);
+    push_one(0, 1'b1, 1'b0);
+    push_one(1, 1'b1, 1'b0);
+    push_one(2, 1'b1, 1'b0);
+    cycles(8);
+    free_one(0);
+    free_one(0);
+    free_one(1);
+    free_one(2);
+
+    // once round the classes, reusing slot 0 with first pushes
+    for (int i = 0; i < CLASSES * EPOCH_RAYS - 4; i++) begin
+      push_one(others[i%4], 1'b1, 1'b0);
+      cycles(6);
+      free_one(others[i%4]);
+    end
+
+    // An express push holds the age pick back for a cycle, so both rays
+    // are ready when it is made.
+    checks_before = age_checked;
+    @(negedge clk);
+    drive_push(old_ray, 1'b0, 1'b0);
+    @(negedge clk);
+    drive_push(new_ray, 1'b1, 1'b0);
+    @(negedge clk);
+    drive_push(6, 1'b1, 1'b1);
+    @(negedge clk);
+    idle_inputs();
+    drain("unpushed");
+    check(age_checked - checks_before >= 2, "unpushed: no age pick between the old and new ray");
+    free_one(old_ray);
+    free_one(new_ray);
+    free_one(new_ray);
+    free_one(6);
+    check(unpushed_frees - frees_before == 2, "unpushed: frees of idle slots miscounted");
+
+    // idle frees among random traffic
+    push_percent = 70;
+    express_percent = 10;
+    first_percent = 50;
+    free_percent = 20;
+    unpushed_percent = 30;
+    ready_percent = 100;
+    random_traffic = 1'b1;
+    cycles(RANDOM_CYCLES / 4);
+    drain("unpushed random");
+  endtask
+
   // Reset in the middle of traffic, then pushes from the first cycle.
   task automatic phase_reset();
     $display("reset under traffic");
@@ -505,6 +595,7 @@ module tb_sched;
     push_percent = 80;
     express_percent = 20;
     free_percent = 20;
+    unpushed_percent = 10;
     ready_percent = 50;
     random_traffic = 1'b1;
     repeat (5) begin
@@ -535,18 +626,21 @@ module tb_sched;
     held_epoch_pushes = 0;
     model_reset();
     cycles(3);
+    phase_unpushed();
     phase_random(1'b1, RANDOM_CYCLES);
     phase_express();
     phase_starvation();
     phase_epoch();
     phase_random(1'b0, RANDOM_CYCLES);
     phase_reset();
-    if (errors != 0 || total_picks < 10000 || age_checked < 5000 || turn_picks == 0) begin
-      $fatal(1, "FAIL: %0d errors, %0d picks, %0d age checks, %0d turns", errors, total_picks,
-             age_checked, turn_picks);
+    if (errors != 0 || total_picks < 10000 || age_checked < 5000 || turn_picks == 0 ||
+        unpushed_frees < 1000) begin
+      $fatal(1, "FAIL: %0d errors, %0d picks, %0d age checks, %0d turns, %0d unpushed frees",
+             errors, total_picks, age_checked, turn_picks, unpushed_frees);
     end
-    $display("PASS: %0d picks, %0d age checks, %0d turn picks, %0d bypasses, longest wait %0d",
-             total_picks, age_checked, turn_picks, bypass_seen, max_wait);
+    $display(
+        "PASS: %0d picks, %0d age checks, %0d turn picks, %0d bypasses, longest wait %0d, %0d unpushed frees",
+        total_picks, age_checked, turn_picks, bypass_seen, max_wait, unpushed_frees);
     $finish;
   end
 

@@ -47,6 +47,7 @@ module tb_xform;
   import "DPI-C" function int unsigned xf_case_shear_y(int id);
   import "DPI-C" function longint unsigned xf_case_shear_z(int id);
   import "DPI-C" function void xform_report();
+  import "DPI-C" function int xform_tie_count(int pattern);
 
   localparam int RANDOM_CASES = 50_000;
   localparam int RESET_AT = 25_000;
@@ -275,6 +276,12 @@ module tb_xform;
     end
 
     xform_report();
+    for (int pattern = 0; pattern < 4; pattern++) begin
+      if (xform_tie_count(pattern) < 10) begin
+        failed++;
+        $display("too few major axis ties of pattern %0d", pattern);
+      end
+    end
     $display("xform: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "transform mismatches");

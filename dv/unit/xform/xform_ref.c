@@ -34,6 +34,7 @@ typedef struct {
 static xform_case_t ring[RING];
 static int next_id;
 static long result_count[3];
+static long tie_count[4];  // y with z, x with y, x with z, all three
 
 // RANDOM NUMBERS
 static uint64_t rng_state = 1;
@@ -95,6 +96,13 @@ static void reference(xform_case_t *k) {
   k->kz = 0;
   for (int a = 1; a < AXES; a++) {
     if (fabsf(d[a]) > fabsf(d[k->kz])) k->kz = a;
+  }
+  {
+    float ax = fabsf(d[0]), ay = fabsf(d[1]), az = fabsf(d[2]);
+    if (ax == ay && ay == az) tie_count[3]++;
+    else if (ay == az && ay > ax) tie_count[0]++;
+    else if (ax == ay && ax > az) tie_count[1]++;
+    else if (ax == az && ax > ay) tie_count[2]++;
   }
   k->kx = (k->kz + 1) % 3;
   k->ky = (k->kx + 1) % 3;
@@ -164,7 +172,33 @@ static int finish(xform_case_t *k) {
   return next_id++;
 }
 
-#define DIRECTED_CASES 25
+// Signed permutation with power-of-two scales, so the object direction is exact
+static void permutation(float m[12], const int row_axis[AXES], const int scale_exp[AXES]) {
+  for (int i = 0; i < AXES; i++) {
+    for (int j = 0; j < AXES; j++) m[4 * i + j] = 0;
+    m[4 * i + row_axis[i]] = ldexpf(below(2) ? -1.0f : 1.0f, scale_exp[i]);
+  }
+}
+
+// Object direction magnitudes for each tie pattern, largest magnitude tied
+static const float tie_magnitude[5][AXES] = {
+    {0.75f, 1.5f, 1.5f}, {1.5f, 1.5f, 0.75f}, {1.5f, 0.75f, 1.5f}, {1.5f, 1.5f, 1.5f}, {0, 2, 2}};
+
+// Direction whose transform through a signed permutation has the given magnitudes
+static void tie_direction(xform_case_t *k, const float magnitude[AXES]) {
+  static const int rotations[3][AXES] = {{0, 1, 2}, {1, 2, 0}, {2, 0, 1}};
+  const int *row_axis = rotations[below(3)];
+  int scale_exp[AXES];
+  for (int i = 0; i < AXES; i++) scale_exp[i] = (int)below(7) - 3;
+  permutation(k->m, row_axis, scale_exp);
+  for (int i = 0; i < AXES; i++) {
+    float value = ldexpf(magnitude[i], -scale_exp[i]);
+    k->dir[row_axis[i]] = below(2) ? -value : value;
+  }
+}
+
+#define TIE_CASES 5
+#define DIRECTED_CASES (25 + TIE_CASES + 2)
 
 int xform_directed_count(void) { return DIRECTED_CASES; }
 
@@ -306,10 +340,34 @@ int xform_make_directed(int index) {
       memcpy(k->m, equal, sizeof equal);
       break;
     }
-    default:
+    case 24:
       k->name = "NaN in a row of zeros";
       memcpy(k->m, identity, sizeof identity);
       k->m[9] = NAN;
+      break;
+    case 25 + TIE_CASES: {
+      // rows mix the direction, giving (0.5, 3, -3)
+      static const float mixing[12] = {0.5f, 0, 0, 1, 1, 0, 2, -2, 0, -1, -1, 3};
+      k->name = "mixed rows, tie of y and z";
+      memcpy(k->m, mixing, sizeof mixing);
+      k->dir[0] = 1;
+      k->dir[1] = 2;
+      k->dir[2] = 1;
+      break;
+    }
+    case 26 + TIE_CASES: {
+      // rotation by 90 degrees about x, giving (-0.25, -1, 1)
+      static const float rotation[12] = {1, 0, 0, 0, 0, 0, -1, 0, 0, 1, 0, 0};
+      k->name = "rotation, tie of y and z";
+      memcpy(k->m, rotation, sizeof rotation);
+      k->dir[0] = -0.25f;
+      k->dir[1] = 1;
+      k->dir[2] = 1;
+      break;
+    }
+    default:
+      k->name = "tied object direction magnitudes";
+      tie_direction(k, tie_magnitude[index - 25]);
       break;
   }
   return finish(k);
@@ -340,6 +398,14 @@ int xform_make_random(void) {
     case 6:
       for (int a = 0; a < AXES; a++) k->origin[a] = (float)(symmetric() * 3e38);
       break;
+    case 7: {
+      const float *pattern = tie_magnitude[below(5)];
+      int shift = (int)below(9) - 4;
+      float magnitude[AXES];
+      for (int a = 0; a < AXES; a++) magnitude[a] = ldexpf(pattern[a], shift);
+      tie_direction(k, magnitude);
+      break;
+    }
     default: break;
   }
   if (k->dir[0] == 0 && k->dir[1] == 0 && k->dir[2] == 0) k->dir[0] = 1;
@@ -371,9 +437,13 @@ uint32_t xf_case_shear_x(int id) { return at(id)->shear_x; }
 uint32_t xf_case_shear_y(int id) { return at(id)->shear_y; }
 uint64_t xf_case_shear_z(int id) { return at(id)->shear_z; }
 
+int xform_tie_count(int pattern) { return (int)tie_count[pattern]; }
+
 void xform_report(void) {
   printf("transform cases: %ld enter, %ld masked, %ld bad\n", result_count[XF_ENTER],
          result_count[XF_MASKED], result_count[XF_BAD]);
+  printf("major axis ties: %ld y with z, %ld x with y, %ld x with z, %ld all three\n",
+         tie_count[0], tie_count[1], tie_count[2], tie_count[3]);
 }
 
 #ifdef __cplusplus
