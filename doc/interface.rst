@@ -653,7 +653,8 @@ The unit is idle when no slot is in use and no AXI transaction is
 outstanding. Window base and limit, spill base and INVALIDATE can be written
 only while the unit is idle. A write to them at any other time gets
 ``PSLVERR`` and changes nothing, so every check in flight uses the register
-values it started with. The window holds (``WINDOW_LIMIT`` -
+values it started with. A ray accepted in the write's setup cycle makes the
+unit busy for that write. The window holds (``WINDOW_LIMIT`` -
 ``WINDOW_BASE``) / 128 lines, or none when the limit is not above the base,
 and at most 2^30 lines.
 Writing the window base does not invalidate the cache by itself, because the

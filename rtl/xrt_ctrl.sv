@@ -13,6 +13,7 @@ module xrt_ctrl
     output regs_t                 regs,
     output logic                  invalidate,
     input  logic                  idle,
+    input  logic                  ray_accept,
     input  logic       [SLOT_W:0] slots_in_use,
     input  logic       [     2:0] err_valid,
     input  err_event_t [     2:0] err,
@@ -188,7 +189,10 @@ module xrt_ctrl
   logic idle_refused;
 
   assign invalidate_request = addr == ADDR_CTRL && strobe[0] && wdata[CTRL_INVALIDATE];
-  assign idle_refused = apb_req.pwrite && !idle && (is_idle_only(addr) || invalidate_request);
+  // A ray accepted in the setup cycle is in a slot when the write lands, so
+  // it makes the unit busy for that write although idle is still high.
+  assign idle_refused = apb_req.pwrite && (!idle || ray_accept) &&
+      (is_idle_only(addr) || invalidate_request);
   assign setup_error = !is_mapped(addr) || idle_refused;
 
   // Codes 0 and 1 have no counter and read zero.

@@ -462,6 +462,7 @@ module xrt_top
       .regs        (regs),
       .invalidate  (invalidate),
       .idle        (idle),
+      .ray_accept  (ray_valid && ray_ready),
       .slots_in_use(slots_in_use),
       .err_valid   (err_valid),
       .err         (err),

@@ -59,6 +59,7 @@ module tb_ctrl;
   regs_t regs;
   logic invalidate;
   logic idle;
+  logic ray_accept;
   logic [SLOT_W:0] slots_in_use;
   logic [2:0] err_valid;
   err_event_t [2:0] err;
@@ -77,6 +78,7 @@ module tb_ctrl;
       .regs        (regs),
       .invalidate  (invalidate),
       .idle        (idle),
+      .ray_accept  (ray_accept),
       .slots_in_use(slots_in_use),
       .err_valid   (err_valid),
       .err         (err),
@@ -209,7 +211,8 @@ module tb_ctrl;
     if (setup) begin
       m_exp_rdata = apb_req.pwrite ? 32'd0 : model_read(addr);
       m_exp_err = !is_mapped(addr) ||
-          (apb_req.pwrite && !idle && (is_idle_only(addr) || (addr == CTRL && strb[0] && data[1])));
+          (apb_req.pwrite && (!idle || ray_accept) &&
+           (is_idle_only(addr) || (addr == CTRL && strb[0] && data[1])));
       m_pop_ok = !apb_req.pwrite && addr == LOG_HEAD1 && m_log.size() != 0;
     end
 
@@ -341,6 +344,7 @@ module tb_ctrl;
   int event_percent = 0;  // chance of each event slot per cycle
   int perf_percent = 0;
   int busy_percent = 0;
+  int accept_percent = 0;
 
   always @(negedge clk) begin
     for (int i = 0; i < 3; i++) begin
@@ -353,6 +357,7 @@ module tb_ctrl;
     perf = 7'($urandom) & {7{($urandom % 100) < perf_percent}};
     idle = ($urandom % 100) >= busy_percent;
     slots_in_use = idle ? '0 : 9'(1 + $urandom % 256);
+    ray_accept = ($urandom % 100) < accept_percent;
   end
 
   task automatic cycles(input int count);
@@ -449,6 +454,16 @@ module tb_ctrl;
       if ($urandom % 3 == 0) addr = CTRL;
       apb_write(addr, $urandom, 4'($urandom));
     end
+
+    // idle, but a ray is accepted in the setup cycle
+    busy_percent = 0;
+    accept_percent = 50;
+    repeat (100) begin
+      logic [11:0] addr = mapped[$urandom%mapped.size()];
+      if ($urandom % 3 == 0) addr = CTRL;
+      apb_write(addr, $urandom, 4'($urandom));
+    end
+    accept_percent = 0;
     idle_hold(1'b1);
     apb_write(CTRL, 32'h1);
   endtask
@@ -581,6 +596,7 @@ module tb_ctrl;
     event_percent = 10;
     perf_percent  = 50;
     busy_percent  = 30;
+    accept_percent = 10;
     repeat (2000) begin
       logic [11:0] addr = mapped[$urandom%mapped.size()];
       if ($urandom % 8 == 0) addr = 12'($urandom);
