@@ -34,3 +34,7 @@ test-common: $(foreach test,$(UNIT_COMMON_TESTS),$(UNIT_BUILD)/common/$(test)/si
 	@set -e; for test in $(UNIT_COMMON_TESTS); do \
 	  $(UNIT_BUILD)/common/$$test/sim $(UNIT_RUN_FLAGS); \
 	done
+
+# One FP module's test alone, for example test-fp-fp_add
+test-fp-%: $(UNIT_BUILD)/fp/%/sim
+	$< $(UNIT_RUN_FLAGS)
