@@ -15,6 +15,8 @@ mkdir -p "$work"
 run_one() {
   local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
   local dir=$work/$id log=$work/$id.log
+  # The copy and its build are large: only the log is kept
+  trap "rm -rf '$dir'" RETURN
   rm -rf "$dir"
   mkdir -p "$dir"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
