@@ -1085,6 +1085,12 @@ module tb_stack;
     #1 rst_n = 1'b1;
     @(negedge clk);
 
+    // nothing is queued after reset, so traversal control is never held
+    repeat (4) begin
+      check(!hold, "hold raised with empty queues after reset");
+      @(negedge clk);
+    end
+
     case_refill_after_b();
     case_continuation_armed();
     case_claimed_refill(1'b0);
