@@ -682,6 +682,22 @@ module tb_fetch;
     end
   end
 
+  // CYCLE WATCHDOG
+  // A run that neither accepts a pick nor completes one for this long has
+  // hung, so it stops here instead of at the wall-clock limit.
+  localparam int WatchdogCycles = 100000;
+  int quiet_cycles;
+  int last_done;
+
+  always @(posedge clk) begin
+    if (!rst_n || (pick_valid && pick_ready) || picks_done != last_done) quiet_cycles <= 0;
+    else quiet_cycles <= quiet_cycles + 1;
+    last_done <= picks_done;
+    if (quiet_cycles > WatchdogCycles)
+      $fatal(1, "%0d: cycle watchdog, no pick accepted or completed for %0d cycles", cycle,
+             WatchdogCycles);
+  end
+
   // CHECKS OF RESET BEHAVIOUR
 
   always @(posedge clk) begin
