@@ -71,8 +71,62 @@ The interface is specified in `doc/interface.rst`. The design review table is
 
 ## Measured results
 
-Filled in below from the runs that measured them.
+Every figure below names the make target that produced it. Targets are the
+customer's requirements.
+
+| measurement | result | target | make target |
+| --- | --- | --- | --- |
+| node visits per cycle, 4,096 random rays, 1,024 instances | 0.745 | at least 0.8, **missed** | `bench` |
+| good-ray throughput with 10% malformed rays | 16.23 against 15.70 good rays per 1,000 cycles | loss at most 10% | `bench` |
+| node visits per cycle, single BLAS (information) | 0.464 | none | `bench` |
+| cache hit rate on the benchmark traces (cache model) | 71.6%, ceiling 0.88 visits per cycle | 68.75% for 0.8 | `bench` |
+| instance record to first BLAS lookup, no load | at most 34 cycles | at most 40 | `test` (case `latency`) |
+| BLAS exit to next TLAS lookup, no load | 3 cycles | at most 4 | `test` (case `latency`) |
+| the same two under the benchmark's load | mean 36.4 and 4.8, maximum 619 and 685 | reported only | `bench` |
+| top-level cases, bit-exact against the reference model | 17 of 17 pass | all | `test` |
+| mutants (30 deliberate one-line faults, each against its test) | 28 killed, 2 waived with reasons | at most 2 waived | `mutants` |
+| timing at the ASAP7 slow corner, whole top flattened | missed by 494 ps (synthesis estimate) | 2.604 ns | `synth` |
+| timing of each unit alone (fetch, traversal control, stack) | slack 1, 7 and 64 ps | 2.604 ns | `synth SYNTH_TOP=<unit>` |
+
+The benchmark scene has 1,024 instances on a 32 x 32 grid over four shared
+BLASes (two 80-triangle icospheres and two 48-triangle soups), with 341 TLAS
+node lines and 512 record lines. The rays run between random points of the
+scene box. Its parameters are in `dv/tests/cases/bench.cfg`.
+
+The throughput target is missed. The unit reads about 58,000 lines for
+194,316 visits and keeps the read bus about 90% busy, so it is bound by
+memory bandwidth at this hit rate. The cache model, which assumes unlimited
+miss registers and misses that cost no pipeline slot, reaches 0.797 on the
+same traces. Two changes were measured: prefetching the next replay's line
+into a second buffer raised the figure from 0.708 to 0.751 and was kept, and
+freeing the pick while the overflow list waits added 0.004 at the cost of a
+weaker fairness rule and was not kept. Reaching 0.8 needs fewer line reads
+(more locality in the cache or in the scheduling), not more concurrency.
+
+The whole top met 2.604 ns with 6 ps to spare by the synthesis estimate
+before the stack spill and the replay prefetch were added, after the first
+stages of the FP adders, multipliers and wide subtract and the return unit's
+arbiter were shortened. With those two additions it misses by 494 ps, while
+every changed unit alone still meets the clock, so the failing path crosses
+units and has not been found yet. The synthesis reports a path inside the
+triangle pipe, but it relaxes every path once the clock is missed by more
+than 15%, so that path is not the cause.
+
+The loaded latency maxima come from the first few thousand cycles, when 256
+rays enter their instances together and the eight-entry express FIFO
+overflows into the age order.
 
 ## Known issues
 
-See the list below. Each line names the case and the reason.
+- The throughput target of 0.8 visits per cycle is missed (0.745, above).
+- The whole top misses 2.604 ns by 494 ps in synthesis (above). Layout
+  (`make pnr`) has not been run.
+- Under load, BLAS entries and exits that overflow the express FIFO wait in
+  the age order, so their latency is unbounded by the targets (maxima above).
+- `make coverage`, `make formal` and `make pnr` are not set up yet and fail
+  when called. Line and branch coverage, SymbiYosys proofs and layout have
+  not been run.
+- The CI run takes longer than ten minutes, mostly for the mutant runs.
+- The Murphi fetch models do not include the second replay line buffer.
+- The memory port's spill and fill paths are checked by their own unit test
+  and the stack tests, but no top-level case injects a spill write error.
