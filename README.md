@@ -108,9 +108,13 @@ before the stack spill and the replay prefetch were added, after the first
 stages of the FP adders, multipliers and wide subtract and the return unit's
 arbiter were shortened. With those two additions it misses by 494 ps, while
 every changed unit alone still meets the clock, so the failing path crosses
-units and has not been found yet. The synthesis reports a path inside the
-triangle pipe, but it relaxes every path once the clock is missed by more
-than 15%, so that path is not the cause.
+units. The flattened synthesis reports a path inside the triangle pipe, but
+it relaxes every path once the clock is missed by more than 15%, so that
+path is not the cause. With every unit kept as a block the worst path runs
+from the object-record RAM's read select through the fetch unit's S3 line
+mux into the first multiplier stage of the transform (-414 ps). A register
+at the transform's input was tried against it and left the flattened figure
+at -576 ps, so it was not kept. The best figure is the -494 ps above.
 
 The loaded latency maxima come from the first few thousand cycles, when 256
 rays enter their instances together and the eight-entry express FIFO
