@@ -130,7 +130,8 @@ overflows into the age order.
 - `make coverage`, `make formal` and `make pnr` are not set up yet and fail
   when called. Line and branch coverage, SymbiYosys proofs and layout have
   not been run.
-- The CI run takes longer than ten minutes, mostly for the mutant runs.
+- The CI run takes about 19 minutes on 8 cores, not ten, and the mutant runs
+  take about a third of it.
 - The Murphi fetch models do not include the second replay line buffer.
 - The memory port's spill and fill paths are checked by their own unit test
   and the stack tests, but no top-level case injects a spill write error.
