@@ -16,7 +16,7 @@ TB_CC := gcc
 TB_CFLAGS := -std=gnu11 -O2 -g -Wall -Wextra -ffp-contract=off $(if $(TB_RING_ONLY),-DXRT_RING_ONLY)
 TB_REF_SRC := dv/ref/xrt_ref.c dv/ref/xrt_scene.c
 TB_SV := dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_top.sv
-TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j 8 --top-module tb_top \
+TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(or $(JOBS),8) --top-module tb_top \
              --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
              -O2 --output-split 20000 -CFLAGS "-O1" -Mdir $(TB_BUILD)/obj
 
