@@ -14,16 +14,45 @@ CFLAGS_DPI := -O2 -ffp-contract=off -fno-fast-math
 UNIT_TESTS :=
 TOP_TESTS :=
 
+# Instrumented builds for make coverage
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+COV_FLAGS := --coverage-line --coverage-user $(abspath dv/coverage/coverage_file.cpp)
+VERILATOR_FLAGS += $(COV_FLAGS)
+endif
+
 include tools/tools.mk
 -include dv/unit/unit.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/tb.mk
 -include dv/model/model.mk
 
+# The unit makefiles expand VERILATOR_FLAGS as they are read, the other two later.
+ifeq ($(COVERAGE),1)
+UNIT_VERILATOR_FLAGS += $(COV_FLAGS)
+TB_VFLAGS += $(COV_FLAGS)
+endif
+
 .PHONY: ci lint test elab coverage formal mutants model synth pnr clean
 
 # CI
-ci: lint test elab mutants
+# The checks run side by side, each into its own log, and the logs are shown
+# whole once all have finished. The coverage check runs every test.
+CI_CHECKS := lint elab coverage formal mutants
+ci:
+	@mkdir -p $(BUILD)/ci; \
+	for check in $(CI_CHECKS); do \
+	  ( $(MAKE) --no-print-directory $$check > $(BUILD)/ci/$$check.log 2>&1; \
+	    echo $$? > $(BUILD)/ci/$$check.rc ) & \
+	done; wait; \
+	pass=0; fail=0; \
+	for check in $(CI_CHECKS); do \
+	  echo "==== $$check"; cat $(BUILD)/ci/$$check.log; \
+	  if [ "$$(cat $(BUILD)/ci/$$check.rc)" = 0 ]; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); echo "==== $$check FAILED"; fi; \
+	done; \
+	echo "ci: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
 
 # LINT
 lint:
@@ -60,7 +89,20 @@ synth:
 	set -o pipefail; $(SYNTH_CMD) 2>&1 | tee $(BUILD)/synth/$(SYNTH_TOP).log
 	syn/report.sh $(BUILD)/synth/$(SYNTH_TOP).log
 
-coverage formal pnr:
+# COVERAGE
+# Every test of make test runs instrumented, and the merged result is checked
+# against the goals, the exclusion list and the test plan's cover points.
+COV_BUILD := $(BUILD)/cov
+coverage:
+	rm -rf $(COV_BUILD)/dat
+	mkdir -p $(COV_BUILD)/dat
+	@status=0; \
+	XRT_COV_DIR=$(abspath $(COV_BUILD)/dat) $(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COV_BUILD) || status=1; \
+	python3 dv/coverage/coverage.py --dir $(COV_BUILD)/dat --exclude dv/coverage/exclusions.txt \
+	  --plan doc/test_plan.rst || status=1; \
+	exit $$status
+
+formal pnr:
 	@echo "$@: not set up in this release, see the known issues in README.md"; exit 1
 
 clean:

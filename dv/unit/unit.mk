@@ -1,6 +1,6 @@
 # Unit tests of the FP library and the common blocks, run from the repository root.
 
-UNIT_BUILD ?= build/unit
+UNIT_BUILD ?= $(or $(BUILD),build)/unit
 UNIT_VERILATOR ?= $(or $(VERILATOR),verilator)
 UNIT_VERILATOR_FLAGS = --binary --assert -Wall -j 0 -CFLAGS "-O2 -ffp-contract=off"
 UNIT_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+7
