@@ -1,0 +1,44 @@
+# DESIGN
+# The unit and its netlist come from the caller, which synthesizes the unit
+# with syn/xrt.sdc first. Layout takes the netlist as it is.
+XRT_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= xrt_mem_port
+export SYNTH_NETLIST_FILES ?= $(XRT_NETLIST)
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(XRT_SYN_DIR)/xrt.sdc
+export XRT_TIME_RESET = 1
+
+# RAM MACROS
+# The RAM wrappers map arrays over 4096 bits to these tiles. Their Liberty
+# files hold one corner, so both corners read the same file.
+XRT_MACROS = fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(XRT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(XRT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+# Units with RAM tiles need room around the macro columns for the pins.
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY_LB_ADDON ?= 0.10
+
+# Units such as the memory port have more pins than logic, so pins take
+# every track on the die edge.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# TIMING REPAIR
+export HOLD_SLACK_MARGIN ?= 10
+export SETUP_SLACK_MARGIN ?= 10
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(XRT_SYN_DIR)/corners.tcl
