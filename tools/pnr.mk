@@ -1,0 +1,77 @@
+PNR_UNITS ?= xrt_mem_port xrt_ctrl xrt_sched xrt_return xrt_trav xrt_intake
+PNR_DIR = $(BUILD)/pnr
+PNR_THREADS ?= 4
+PNR_CONFIG := $(abspath syn/config.mk)
+LAYPNR_EXE ?= $(shell command -v $(LAYPNR))
+EQCHECK_WALL ?= 3600
+
+PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+PNR_SYNTH_FLAGS = --threads $(PNR_THREADS) --same-polarity --sdc syn/xrt.sdc \
+	$(foreach l,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS),--lib $(l)) $(foreach l,$(SYNTH_LEFS),--lef $(l)) \
+	$(foreach p,$(PNR_DONT_USE),--dont-use '$(p)')
+
+.PHONY: pnr pnr-unit pnr-netlist pnr-layout pnr-report pnr-eqcheck
+
+# LAYOUT OF EVERY UNIT
+# Every unit runs even after a failure, and the last line counts them.
+pnr:
+	@pass=0; fail=0; failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  if $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); failed="$$failed $$unit"; fi; \
+	done; \
+	[ -z "$$failed" ] || echo "failed units:$$failed"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+pnr-unit: pnr-report pnr-eqcheck
+
+# NETLIST
+# The stages guide the equivalence check of the routed netlist.
+PNR_WORK = $(PNR_DIR)/$(PNR_UNIT)
+PNR_NETLIST = $(PNR_WORK)/netlist/$(PNR_UNIT).v
+
+pnr-netlist:
+	@[ -n "$(PNR_UNIT)" ] || { echo "pnr: PNR_UNIT is not set"; exit 1; }
+	rm -rf $(PNR_WORK)/netlist
+	mkdir -p $(PNR_WORK)/netlist
+	$(GATESYN) --top $(PNR_UNIT) $(PNR_SYNTH_FLAGS) --stages $(PNR_WORK)/netlist/stages \
+	  -o $(PNR_NETLIST) -f $(RTL_F) > $(PNR_WORK)/netlist/synth.log 2>&1 \
+	  || { tail -20 $(PNR_WORK)/netlist/synth.log; exit 1; }
+
+# ROUTING
+# The flow runs in the unit's own folder. Its synthesis step only copies the
+# netlist.
+pnr-layout: pnr-netlist
+	@[ -n "$(LAYPNR_EXE)" ] || { echo "pnr: $(LAYPNR) is not installed"; exit 1; }
+	@[ -d "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME does not name the flow"; exit 1; }
+	rm -rf $(PNR_WORK)/flow
+	mkdir -p $(PNR_WORK)/flow
+	set -o pipefail; start=$$(date +%s); \
+	cd $(PNR_WORK)/flow && env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(PNR_UNIT) XRT_NETLIST=$(abspath $(PNR_NETLIST)) \
+	  OPENROAD_EXE=$(LAYPNR_EXE) PNR_ALIGN_VIRTUAL_CLOCKS=1 NUM_CORES=$(PNR_THREADS) WORK_HOME=. finish > flow.log 2>&1; \
+	code=$$?; echo "$$(( $$(date +%s) - start ))" > run_seconds; \
+	[ $$code -eq 0 ] || { tail -30 flow.log; exit $$code; }
+
+pnr-report: pnr-layout
+	syn/pnr_report.sh $(PNR_WORK)/flow $(PNR_UNIT)
+
+# EQUIVALENCE
+# eqcheck refuses inputs in its working folder, so they go one folder below.
+PNR_EQ = $(PNR_WORK)/eqcheck
+
+pnr-eqcheck:
+	@[ -n "$(PNR_UNIT)" ] || { echo "pnr: PNR_UNIT is not set"; exit 1; }
+	rm -rf $(PNR_EQ)
+	mkdir -p $(PNR_EQ)/in
+	$(GATESYN) ref --top $(PNR_UNIT) $(foreach l,$(SYNTH_MACRO_LIBS),--lib $(l)) \
+	  --findings $(PNR_EQ)/in/ref.found -o $(PNR_EQ)/in/ref.v -f $(RTL_F) > $(PNR_EQ)/ref.log 2>&1 \
+	  || { tail -20 $(PNR_EQ)/ref.log; exit 1; }
+	cp $(PNR_WORK)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_EQ)/in/net.v
+	cp -r $(PNR_WORK)/netlist/stages $(PNR_EQ)/in/stages
+	tools/eqcheck_job.sh $(PNR_UNIT) $(EQCHECK_WALL) $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS) > $(PNR_EQ)/job.yaml
+	cd $(PNR_EQ) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; code=$$?; \
+	tail -5 eqcheck.log; \
+	if [ $$code -eq 0 ]; then echo "eqcheck $(PNR_UNIT): equivalent"; \
+	else echo "eqcheck $(PNR_UNIT): exit $$code, not proved"; exit 1; fi
