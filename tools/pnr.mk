@@ -50,7 +50,7 @@ pnr-layout: pnr-netlist
 	set -o pipefail; start=$$(date +%s); \
 	cd $(PNR_WORK)/flow && env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(PNR_UNIT) XRT_NETLIST=$(abspath $(PNR_NETLIST)) \
-	  OPENROAD_EXE=$(LAYPNR_EXE) PNR_ALIGN_VIRTUAL_CLOCKS=1 NUM_CORES=$(PNR_THREADS) WORK_HOME=. finish > flow.log 2>&1; \
+	  OPENROAD_EXE=$(LAYPNR_EXE) PRE_FLOORPLAN_TCL=$(abspath tools/pnr_floorplan.tcl) NUM_CORES=$(PNR_THREADS) WORK_HOME=. finish > flow.log 2>&1; \
 	code=$$?; echo "$$(( $$(date +%s) - start ))" > run_seconds; \
 	[ $$code -eq 0 ] || { tail -30 flow.log; exit $$code; }
 
@@ -75,3 +75,50 @@ pnr-eqcheck:
 	tail -5 eqcheck.log; \
 	if [ $$code -eq 0 ]; then echo "eqcheck $(PNR_UNIT): equivalent"; \
 	else echo "eqcheck $(PNR_UNIT): exit $$code, not proved"; exit 1; fi
+
+# GATE-LEVEL SIMULATION
+# The whole top's netlist runs in four states from an unknown start, with the
+# kit's cell models and no timing. The netlist is rebuilt when the RTL
+# changes, without the timing report of make synth, which fails while the
+# whole top misses the clock.
+GATE_DIR = $(BUILD)/gate
+GATE_NETLIST = $(BUILD)/synth/xrt_top.v
+GATE_CELLS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GATE_PACKAGES = rtl/xrt_fp_pkg.sv rtl/xrt_pkg.sv
+GATE_CASE ?= ancestor_loop
+GATE_TIMEOUT ?= 7200
+POPPY_GATE = $(POPPY) sim -nospecify --timescale 1ns/1ps --threads 2 --build-threads 2 \
+	$(GATE_PACKAGES) -f rtl/xrt_macros_sim.f $(GATE_NETLIST) $(foreach f,$(GATE_CELLS),-v $(f))
+
+.PHONY: gate-netlist gate-test gate-reset
+
+$(GATE_NETLIST): SYNTH_TOP = xrt_top
+$(GATE_NETLIST): $(wildcard rtl/*.sv rtl/*.f) syn/xrt.sdc tools/synth.tcl
+	mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD) > $(BUILD)/synth/xrt_top.log 2>&1 || { tail -20 $(BUILD)/synth/xrt_top.log; exit 1; }
+	grep -q '^### end' $(BUILD)/synth/xrt_top.log
+
+gate-netlist: $(GATE_NETLIST)
+
+# One top-level case against the reference model
+gate-test: $(GATE_NETLIST)
+	@[ -f dv/tests/cases/$(GATE_CASE).cfg ] || { echo "gate-test: no case $(GATE_CASE)"; exit 1; }
+	mkdir -p $(GATE_DIR)
+	$(MAKE) --no-print-directory $(TB_BUILD)/xrt_ref_test
+	$(TB_BUILD)/xrt_ref_test dv/tests/cases/$(GATE_CASE).cfg
+	seed=$$(sed -n 's/^seed *= *//p' dv/tests/cases/$(GATE_CASE).cfg); start=$$(date +%s); \
+	timeout $(GATE_TIMEOUT) $(POPPY_GATE) -D XRT_GATE_NETLIST $(TB_SV) $(TB_REF_SRC) dv/tb/xrt_tb_dpi.c -Idv/ref \
+	  --top tb_top --seed $$seed +case=dv/tests/cases/$(GATE_CASE).cfg > $(GATE_DIR)/$(GATE_CASE).log 2>&1; \
+	code=$$?; echo "$(GATE_CASE): $$(( $$(date +%s) - start )) s, exit $$code"; \
+	grep -E '^cycles|^MEASURE' $(GATE_DIR)/$(GATE_CASE).log; \
+	[ $$code -eq 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/$(GATE_CASE).log \
+	  && ! grep -q -e '^ERROR' -e '%Error' $(GATE_DIR)/$(GATE_CASE).log \
+	  || { grep -m5 -E '^ERROR|%Error|rror' $(GATE_DIR)/$(GATE_CASE).log; exit 1; }
+
+# Control outputs leave reset known
+gate-reset: $(GATE_NETLIST)
+	mkdir -p $(GATE_DIR)
+	timeout $(GATE_TIMEOUT) $(POPPY_GATE) dv/gate/tb_gate_reset.sv --top tb_gate_reset \
+	  > $(GATE_DIR)/reset.log 2>&1; code=$$?; \
+	grep -E '^ERROR|^cycles' $(GATE_DIR)/reset.log | head -20; \
+	[ $$code -eq 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/reset.log || exit 1
