@@ -538,7 +538,10 @@ module tb_top;
   );
 
   // LATENCY MONITOR
+  // It probes the fetch and traversal units by name, which a flat netlist
+  // does not have, so the gate-level run leaves it out.
 
+`ifndef XRT_GATE_NETLIST
   tb_latency u_latency (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -560,6 +563,7 @@ module tb_top;
       .decide_push    (u_dut.u_trav.rec.push),
       .transform_valid(u_dut.u_fetch.xform_valid)
   );
+`endif
 
   // STATE
 
@@ -951,7 +955,9 @@ module tb_top;
     end
 
     if (final_done) compare_final();
+`ifndef XRT_GATE_NETLIST
     errors += u_latency.report(tb_cfg("latency_check", 0) != 0);
+`endif
     tb_summary();
     errors += tb_errors();
     $display("cycles %0d, errors %0d", cycle, errors);
