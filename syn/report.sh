@@ -9,6 +9,33 @@ log=${1:?usage: syn/report.sh LOG}
 awk '
   function fail(message) { print "report: " message > "/dev/stderr"; failed = 1 }
 
+  # Unit of a cell or pin name, by its first level of hierarchy
+  function unit_of(name,    head) {
+    if (name !~ /\//) return "port"
+    head = name; sub(/\/.*/, "", head); sub(/^u_/, "", head)
+    return head
+  }
+
+  # Register of a pin, without pin, bit index or cell suffix
+  function register_of(name) {
+    if (name ~ /\//) sub(/\/[A-Za-z0-9]+$/, "", name)
+    gsub(/\[[0-9]+\]/, "", name); sub(/\$_.*$/, "", name); sub(/_reg$/, "", name)
+    return name
+  }
+
+  function top_kinds(counts,    copy, kind, best, n, text) {
+    for (kind in counts) copy[kind] = counts[kind]
+    text = ""
+    for (n = 0; n < 3; n++) {
+      best = ""
+      for (kind in copy) if (best == "" || copy[kind] > copy[best]) best = kind
+      if (best == "") break
+      text = text sprintf("%s%d %s", (text ? " " : ""), copy[best], best)
+      delete copy[best]
+    }
+    return text
+  }
+
   /^### / { section = substr($0, 5); seen[section] = 1; next }
 
   # Result note of the layout estimate
@@ -59,8 +86,35 @@ awk '
   }
   section == "estimate" && /^$/ { reading = 0 }
 
+  # Netlist paths, worst endpoint first. Bits of one bus and copies of one
+  # register count as one path, so the list names distinct registers.
+  section == "worst paths" && /^Endpoint / { list_end = $2; sub(/,$/, "", list_end); list_slack = $NF; next }
+  section == "worst paths" && /^Startpoint / {
+    list_start = $2; sub(/,$/, "", list_start)
+    list_levels = 0; list_units = ""; last_unit = ""; delete list_kinds
+    next
+  }
+  section == "worst paths" && /^ +[0-9.-]+ +[0-9.-]+ [v^] / {
+    pin = $7; unit = unit_of(pin)
+    if (unit != last_unit) { list_units = list_units (list_units ? " " : "") unit; last_unit = unit }
+    if (list_levels++ == 0) next
+    kind = $0; sub(/^[^(]*\(/, "", kind); sub(/\).*/, "", kind); sub(/_ASAP7.*/, "", kind); sub(/x[0-9p]+$/, "", kind)
+    list_kinds[kind]++
+    next
+  }
+  section == "worst paths" && /slack \((met|violated)\)/ {
+    key = register_of(list_start) " -> " register_of(list_end)
+    if (!(key in listed)) {
+      listed[key] = 1; list_count++
+      list_line[list_count] = sprintf("%9.1f  %-8s %-8s %3d  %-24s %s | %s", list_slack, unit_of(list_start), \
+        unit_of(list_end), list_levels - 1, top_kinds(list_kinds), key, list_units)
+    }
+    paths_read++
+    next
+  }
+
   END {
-    split("results|slack|memories|cells|worst path|estimate|end", needed, "|")
+    split("results|slack|memories|cells|worst path|estimate|worst paths|end", needed, "|")
     for (i in needed) if (!(needed[i] in seen)) fail("section " needed[i] " is missing")
     if (cells !~ /^[0-9]+$/) fail("no cell count")
     if (area !~ /^[0-9.]+$/) fail("no area")
@@ -69,6 +123,7 @@ awk '
     if (netlist_tns !~ /^-?[0-9.]+(e[+-]?[0-9]+)?$/) fail("no total negative slack")
     if (netlist_start == "" || netlist_end == "") fail("no worst path in the netlist")
     if (path_count == 0) fail("no path behind the estimate")
+    if (paths_read == 0) fail("no path in the netlist path list")
     if (failed) exit failed
 
     logic = ""
@@ -94,6 +149,10 @@ awk '
     printf "%-22s %s -> %s\n", "netlist worst path", netlist_start, netlist_end
     printf "summary: %d cells, %s um2, slack %s ps, %s -> %s, %d levels (%s)\n", \
       cells, area, estimate, path_start, path_end, levels, logic
+
+    printf "worst netlist paths, %d distinct of the %d worst endpoints\n", (list_count < 20 ? list_count : 20), paths_read
+    printf "%9s  %-8s %-8s %3s  %-24s %s\n", "slack ps", "from", "to", "lvl", "most used cells", "start -> end | units passed"
+    for (n = 1; n <= list_count && n <= 20; n++) print list_line[n]
 
     if (out_of_reach) fail("clock missed by over 15%, the synthesis relaxed its aim")
     if (estimate + 0 < 0) fail("setup slack is negative")

@@ -1,13 +1,16 @@
-# Usage: gatesyn tools/synth.tcl TOP OUT_DIR SDC FILE_LIST THREADS [-lib FILE].. [-lef FILE]..
-# Libraries are read in the order given, so the first sets the units.
+# Usage: gatesyn tools/synth.tcl TOP OUT_DIR SDC FILE_LIST THREADS [-lib FILE].. [-lef FILE].. [-keep MODULE]..
+# Libraries are read in the order given, so the first sets the units. Each
+# module named by -keep stays a block of its own in the netlist and the paths.
 
 lassign $argv top out_dir sdc_file file_list threads
 set libraries {}
 set lefs {}
+set kept {}
 foreach {kind path} [lrange $argv 5 end] {
   switch -- $kind {
     -lib { lappend libraries $path }
     -lef { lappend lefs $path }
+    -keep { lappend kept $path }
     default { error "unknown word $kind" }
   }
 }
@@ -44,6 +47,9 @@ foreach lef $lefs {
 set_dont_use -quiet {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # DESIGN
+if {[llength $kept] > 0} {
+  set_keep_hierarchy {*}$kept
+}
 read_rtl -top $top {*}[list_sources $file_list]
 set_design_rules -same_polarity
 read_sdc $sdc_file
@@ -63,6 +69,8 @@ puts "### worst path"
 report_checks -path_count 1 -as_given
 puts "### estimate"
 report_estimate
+puts "### worst paths"
+report_checks -path_count 400 -as_given
 
 write_netlist [file join $out_dir $top.v]
 puts "### end"
