@@ -18,12 +18,19 @@ ELAB_CMD = $(GATESYN) lint --top xrt_top --rules chip --no-latches $(ELAB_OURS) 
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR ?= $(ASAP7_DIR)/lib/NLDM
 SYNTH_THREADS ?= 4
+# Modules kept as blocks (empty: flattened). The word units keeps every
+# unit of the top, so each path is named by the units it crosses.
+SYNTH_KEEP ?=
+SYNTH_UNITS := xrt_intake xrt_sched xrt_fetch xrt_mem_port xrt_box xrt_tri xrt_xform xrt_trav xrt_stack \
+	xrt_raystore xrt_return xrt_ctrl
+SYNTH_KEPT = $(if $(filter units,$(SYNTH_KEEP)),$(SYNTH_UNITS),$(SYNTH_KEEP))
 SYNTH_MACROS := $(notdir $(basename $(MACRO_MODELS)))
 SYNTH_LIBS = $(foreach group,AO INVBUF OA SEQ SIMPLE,$(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
 SYNTH_MACRO_LIBS = $(foreach m,$(SYNTH_MACROS),$(ASAP7_LIB_DIR)/$(m).lib)
 SYNTH_LEFS = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
 	$(foreach m,$(SYNTH_MACROS),$(ASAP7_DIR)/lef/$(m).lef)
 SYNTH_CMD = $(GATESYN) tools/synth.tcl $(SYNTH_TOP) $(BUILD)/synth syn/xrt.sdc $(RTL_F) $(SYNTH_THREADS) \
-	$(foreach l,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS),-lib $(l)) $(foreach l,$(SYNTH_LEFS),-lef $(l))
+	$(foreach l,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS),-lib $(l)) $(foreach l,$(SYNTH_LEFS),-lef $(l)) \
+	$(foreach m,$(SYNTH_KEPT),-keep $(m))
 
 POPPY_SIM = $(POPPY) sim
