@@ -31,6 +31,22 @@ module xrt_fp_wsub
     logic [4:0] subnormal_shift;
   } round_t;
 
+  // Difference and borrow of two near operands, in two halves with the upper
+  // half formed for both borrows. Synthesis builds a whole 49-bit subtract
+  // here as one ripple chain that misses the clock in the full design.
+  localparam int NEAR_LOW_W = 24;
+  localparam int NEAR_HIGH_W = NEAR_W - NEAR_LOW_W;
+
+  function automatic logic [NEAR_W:0] near_subtract(logic [NEAR_W-1:0] a, logic [NEAR_W-1:0] b);
+    logic [ NEAR_LOW_W:0] low;
+    logic [NEAR_HIGH_W:0] high_plain;
+    logic [NEAR_HIGH_W:0] high_borrow;
+    low = {1'b0, a[NEAR_LOW_W-1:0]} - {1'b0, b[NEAR_LOW_W-1:0]};
+    high_plain = {1'b0, a[NEAR_W-1:NEAR_LOW_W]} - {1'b0, b[NEAR_W-1:NEAR_LOW_W]};
+    high_borrow = {1'b0, a[NEAR_W-1:NEAR_LOW_W]} + {1'b1, ~b[NEAR_W-1:NEAR_LOW_W]};
+    return {low[NEAR_LOW_W] ? high_borrow : high_plain, low[NEAR_LOW_W-1:0]};
+  endfunction
+
   function automatic round_t round_info(exp_t lead_exp);
     round_t info;
     exp_t   biased;
@@ -82,11 +98,13 @@ module xrt_fp_wsub
   logic s1_q_sign;
   exp_t s1_exp;
   sig_t s1_larger_sig;
-  logic [WINDOW_W-2:0] s1_smaller_window;
+  logic [WINDOW_W-1:0] s1_far_addend;  // the smaller operand, inverted to subtract
+  logic [2:0] s1_round_carry;  // subtract without a borrow below each double lsb
   logic s1_near_above;  // exponents differ by one
   logic s1_q_above;
   logic s1_near_borrow;  // equal exponents and q is larger
-  logic [NEAR_W-1:0] s1_near_above_difference;
+  logic [NEAR_W-1:0] s1_near_pq_above;
+  logic [NEAR_W-1:0] s1_near_qp_above;
   logic [NEAR_W-1:0] s1_near_pq_difference;
   logic [NEAR_W-1:0] s1_near_qp_difference;
 
@@ -111,17 +129,18 @@ module xrt_fp_wsub
     };
 
     // near path: exponents within one, exact difference, no rounding needed
-    near_pq_same = {1'b0, p.sig, 1'b0} - {1'b0, q.sig, 1'b0};
-    near_qp_same = {q.sig, 1'b0} - {p.sig, 1'b0};
-    near_pq_above = {p.sig, 1'b0} - {1'b0, q.sig};
-    near_qp_above = {q.sig, 1'b0} - {1'b0, p.sig};
+    near_pq_same = near_subtract({p.sig, 1'b0}, {q.sig, 1'b0});
+    near_qp_same = NEAR_W'(near_subtract({q.sig, 1'b0}, {p.sig, 1'b0}));
+    near_pq_above = NEAR_W'(near_subtract({p.sig, 1'b0}, {1'b0, q.sig}));
+    near_qp_above = NEAR_W'(near_subtract({q.sig, 1'b0}, {1'b0, p.sig}));
     p_above = p_minus_q == exp_t'(1);
     q_above = q_minus_p == exp_t'(1);
     near = subtract && !p.zero && !q.zero && (p_minus_q == exp_t'(0) || p_above || q_above);
   end
 
-  // Both equal-exponent differences are registered and stage 2 picks one by
-  // the borrow, so the borrow of a 49-bit subtract drives no select here.
+  // All four near differences are registered and stage 2 picks one. Picking
+  // here would put the borrow or the exponent compare in front of a shared
+  // 49-bit subtracter, which synthesis builds to save area.
   always_ff @(posedge clk) begin
     s1_special <= p.special || q.special;
     s1_both_zero <= p.zero && q.zero;
@@ -133,11 +152,16 @@ module xrt_fp_wsub
     s1_q_sign <= q.sign;
     s1_exp <= larger_exp;
     s1_larger_sig <= larger_sig;
-    s1_smaller_window <= smaller_window;
+    s1_far_addend <= subtract ? ~{1'b0, smaller_window} : {1'b0, smaller_window};
+    // the double lsb is bit 2, 3 or 4 of the window
+    for (int k = 0; k < 3; k++) begin
+      s1_round_carry[k] <= subtract && (smaller_window & ~({(WINDOW_W - 1) {1'b1}} << (k + 2))) == '0;
+    end
     s1_near_above <= p_above || q_above;
     s1_q_above <= q_above;
     s1_near_borrow <= near_pq_same[NEAR_W];
-    s1_near_above_difference <= p_above ? near_pq_above : near_qp_above;
+    s1_near_pq_above <= near_pq_above;
+    s1_near_qp_above <= near_qp_above;
     s1_near_pq_difference <= NEAR_W'(near_pq_same);
     s1_near_qp_difference <= near_qp_same;
   end
@@ -147,15 +171,25 @@ module xrt_fp_wsub
   // sum and the carry into each double lsb come from the smaller one alone.
   // Each rounded sum is then an add of the upper slices with a small carry
   // in, formed in parallel with the plain sum instead of after it.
+  // Every sum is split at FAR_SPLIT. The upper halves are the same in all
+  // four and are formed once for each carry in, so no carry runs over more
+  // than 29 bits. As one 57-bit add, synthesis builds a ripple chain that
+  // misses the clock in the full design.
   localparam int LSB_LOW = 2;  // double lsb when the leading bit is 54
   localparam int LSB_MID = 3;  // leading bit 55
   localparam int LSB_HIGH = 4;  // leading bit 56
   localparam int LEAD_OFFSETS = 3;
+  localparam int FAR_SPLIT = 28;
+  localparam int FAR_HIGH_W = WINDOW_W - FAR_SPLIT;
 
   logic [WINDOW_W-1:0] far_larger;
-  logic [WINDOW_W-1:0] far_smaller;
   logic [WINDOW_W-1:0] far_sum;
-  logic [WINDOW_W-1:0] far_addend;  // the smaller operand, inverted to subtract
+  logic [FAR_HIGH_W-1:0] far_high_plain;
+  logic [FAR_HIGH_W-1:0] far_high_carry;
+  logic [FAR_SPLIT:0] far_sum_low;  // the top bit is the carry into the upper half
+  logic [FAR_SPLIT-LSB_LOW:0] far_low_low;
+  logic [FAR_SPLIT-LSB_MID:0] far_low_mid;
+  logic [FAR_SPLIT-LSB_HIGH:0] far_low_high;
   logic up_low;
   logic up_mid;
   logic up_high;
@@ -184,29 +218,45 @@ module xrt_fp_wsub
   logic [DOUBLE_W-1:0] s2_double;
   round_t s2_round;
 
-  function automatic logic borrow_below(logic [WINDOW_W-1:0] smaller, int lsb);
-    return (smaller & ~({WINDOW_W{1'b1}} << lsb)) != '0;
-  endfunction
-
   always_comb begin
     far_larger = {1'b0, s1_larger_sig, WINDOW_LOW'(0)};
-    far_smaller = {1'b0, s1_smaller_window};
-    far_addend = s1_subtract ? ~far_smaller : far_smaller;
-    far_sum = far_larger + far_addend + WINDOW_W'(s1_subtract);
+    far_high_plain = far_larger[WINDOW_W-1:FAR_SPLIT] + s1_far_addend[WINDOW_W-1:FAR_SPLIT];
+    far_high_carry = far_larger[WINDOW_W-1:FAR_SPLIT] + s1_far_addend[WINDOW_W-1:FAR_SPLIT] +
+        FAR_HIGH_W'(1);
+    far_sum_low = {1'b0, far_larger[FAR_SPLIT-1:0]} + {1'b0, s1_far_addend[FAR_SPLIT-1:0]} +
+        (FAR_SPLIT + 1)'(s1_subtract);
+    far_sum = {
+      far_sum_low[FAR_SPLIT] ? far_high_carry : far_high_plain, far_sum_low[FAR_SPLIT-1:0]
+    };
 
     // round to nearest even at the binary64 lsb of each leading position
     up_high = far_sum[3] && (far_sum[2:0] != '0 || far_sum[4]);
     up_mid = far_sum[2] && (far_sum[1:0] != '0 || far_sum[3]);
     up_low = far_sum[1] && (far_sum[0] || far_sum[2]);
-    carry_low = 2'(s1_subtract && !borrow_below(far_smaller, LSB_LOW)) + 2'(up_low);
-    carry_mid = 2'(s1_subtract && !borrow_below(far_smaller, LSB_MID)) + 2'(up_mid);
-    carry_high = 2'(s1_subtract && !borrow_below(far_smaller, LSB_HIGH)) + 2'(up_high);
-    far_round_low = (DOUBLE_W + 1)'(far_larger[WINDOW_W-1:LSB_LOW] +
-        far_addend[WINDOW_W-1:LSB_LOW] + (WINDOW_W - LSB_LOW)'(carry_low));
-    far_round_mid = (DOUBLE_W + 1)'(far_larger[WINDOW_W-1:LSB_MID] +
-        far_addend[WINDOW_W-1:LSB_MID] + (WINDOW_W - LSB_MID)'(carry_mid));
-    far_round_high = far_larger[WINDOW_W-1:LSB_HIGH] + far_addend[WINDOW_W-1:LSB_HIGH] +
-        (WINDOW_W - LSB_HIGH)'(carry_high);
+    carry_low = 2'(s1_round_carry[0]) + 2'(up_low);
+    carry_mid = 2'(s1_round_carry[1]) + 2'(up_mid);
+    carry_high = 2'(s1_round_carry[2]) + 2'(up_high);
+
+    // The low halves carry at most one into the upper half, because the
+    // larger operand is zero below bit WINDOW_LOW.
+    far_low_low = {1'b0, far_larger[FAR_SPLIT-1:LSB_LOW]} +
+        {1'b0, s1_far_addend[FAR_SPLIT-1:LSB_LOW]} + (FAR_SPLIT - LSB_LOW + 1)'(carry_low);
+    far_low_mid = {1'b0, far_larger[FAR_SPLIT-1:LSB_MID]} +
+        {1'b0, s1_far_addend[FAR_SPLIT-1:LSB_MID]} + (FAR_SPLIT - LSB_MID + 1)'(carry_mid);
+    far_low_high = {1'b0, far_larger[FAR_SPLIT-1:LSB_HIGH]} +
+        {1'b0, s1_far_addend[FAR_SPLIT-1:LSB_HIGH]} + (FAR_SPLIT - LSB_HIGH + 1)'(carry_high);
+    far_round_low = (DOUBLE_W + 1)'({
+      far_low_low[FAR_SPLIT-LSB_LOW] ? far_high_carry : far_high_plain,
+      far_low_low[FAR_SPLIT-LSB_LOW-1:0]
+    });
+    far_round_mid = {
+      far_low_mid[FAR_SPLIT-LSB_MID] ? far_high_carry : far_high_plain,
+      far_low_mid[FAR_SPLIT-LSB_MID-1:0]
+    };
+    far_round_high = {
+      far_low_high[FAR_SPLIT-LSB_HIGH] ? far_high_carry : far_high_plain,
+      far_low_high[FAR_SPLIT-LSB_HIGH-1:0]
+    };
 
     // Only the leading bit picks the rounded sum. A carry out of the rounding
     // leaves exactly a power of two one place up, and it cannot happen when
@@ -241,7 +291,7 @@ module xrt_fp_wsub
     near_q_larger = s1_near_above ? s1_q_above : s1_near_borrow;
     near_sign = near_q_larger ? !s1_q_sign : s1_p_sign;
     if (s1_near_above) begin
-      near_difference = s1_near_above_difference;
+      near_difference = s1_q_above ? s1_near_qp_above : s1_near_pq_above;
     end else if (s1_near_borrow) begin
       near_difference = s1_near_qp_difference;
     end else begin
