@@ -373,9 +373,14 @@ module xrt_ctrl
         for (int i = 0; i < NUM_EVENTS; i++) begin
           events = events + 2'(err_valid[i] && err[i].code == status_e'(c + FIRST_COUNTED));
         end
-        sum = (writes(ADDR_ERR_COUNT + addr12_t'(4 * (c + FIRST_COUNTED))) ?
-               33'd0 : {1'b0, err_count_q[c]}) + 33'(events);
-        err_count_q[c] <= sum[32] ? '1 : sum[31:0];
+        // A write clears the counter, and the events of that cycle count
+        // from zero. The add does not wait for the address decode.
+        sum = {1'b0, err_count_q[c]} + 33'(events);
+        if (writes(ADDR_ERR_COUNT + addr12_t'(4 * (c + FIRST_COUNTED)))) begin
+          err_count_q[c] <= 32'(events);
+        end else begin
+          err_count_q[c] <= sum[32] ? '1 : sum[31:0];
+        end
       end
     end
   end
