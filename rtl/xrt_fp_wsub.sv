@@ -31,20 +31,33 @@ module xrt_fp_wsub
     logic [4:0] subnormal_shift;
   } round_t;
 
-  // Difference and borrow of two near operands, in two halves with the upper
-  // half formed for both borrows. Synthesis builds a whole 49-bit subtract
-  // here as one ripple chain that misses the clock in the full design.
+  // Near differences leave stage 1 in halves: the lower half with its borrow
+  // and the upper half for either borrow, joined in stage 2. Synthesis merges
+  // a carry select inside one stage back into a single 49-bit ripple chain,
+  // which misses the clock in the full design.
   localparam int NEAR_LOW_W = 24;
   localparam int NEAR_HIGH_W = NEAR_W - NEAR_LOW_W;
 
-  function automatic logic [NEAR_W:0] near_subtract(logic [NEAR_W-1:0] a, logic [NEAR_W-1:0] b);
-    logic [ NEAR_LOW_W:0] low;
-    logic [NEAR_HIGH_W:0] high_plain;
+  typedef struct packed {
+    logic [NEAR_HIGH_W:0] high_plain;   // the top bit is the borrow out
     logic [NEAR_HIGH_W:0] high_borrow;
-    low = {1'b0, a[NEAR_LOW_W-1:0]} - {1'b0, b[NEAR_LOW_W-1:0]};
-    high_plain = {1'b0, a[NEAR_W-1:NEAR_LOW_W]} - {1'b0, b[NEAR_W-1:NEAR_LOW_W]};
-    high_borrow = {1'b0, a[NEAR_W-1:NEAR_LOW_W]} + {1'b1, ~b[NEAR_W-1:NEAR_LOW_W]};
-    return {low[NEAR_LOW_W] ? high_borrow : high_plain, low[NEAR_LOW_W-1:0]};
+    logic [NEAR_LOW_W:0]  low;          // the top bit is the borrow into the upper half
+  } near_split_t;
+
+  function automatic near_split_t near_split(logic [NEAR_W-1:0] a, logic [NEAR_W-1:0] b);
+    near_split_t difference;
+    difference.low = {1'b0, a[NEAR_LOW_W-1:0]} - {1'b0, b[NEAR_LOW_W-1:0]};
+    difference.high_plain = {1'b0, a[NEAR_W-1:NEAR_LOW_W]} - {1'b0, b[NEAR_W-1:NEAR_LOW_W]};
+    difference.high_borrow = {1'b0, a[NEAR_W-1:NEAR_LOW_W]} + {1'b1, ~b[NEAR_W-1:NEAR_LOW_W]};
+    return difference;
+  endfunction
+
+  // Borrow and difference
+  function automatic logic [NEAR_W:0] near_join(near_split_t difference);
+    return {
+      difference.low[NEAR_LOW_W] ? difference.high_borrow : difference.high_plain,
+      difference.low[NEAR_LOW_W-1:0]
+    };
   endfunction
 
   function automatic round_t round_info(exp_t lead_exp);
@@ -80,10 +93,6 @@ module xrt_fp_wsub
   logic [ALIGN_W-1:0] distance_clamped;
   logic [EXACT_SIG_W+WINDOW_LOW+ALIGN_MAX-1:0] smaller_wide;
   logic [WINDOW_W-2:0] smaller_window;
-  logic [NEAR_W:0] near_pq_same;  // the top bit is the borrow
-  logic [NEAR_W-1:0] near_qp_same;
-  logic [NEAR_W-1:0] near_pq_above;
-  logic [NEAR_W-1:0] near_qp_above;
   logic p_above;
   logic q_above;
   logic near;
@@ -102,11 +111,10 @@ module xrt_fp_wsub
   logic [2:0] s1_round_carry;  // subtract without a borrow below each double lsb
   logic s1_near_above;  // exponents differ by one
   logic s1_q_above;
-  logic s1_near_borrow;  // equal exponents and q is larger
-  logic [NEAR_W-1:0] s1_near_pq_above;
-  logic [NEAR_W-1:0] s1_near_qp_above;
-  logic [NEAR_W-1:0] s1_near_pq_difference;
-  logic [NEAR_W-1:0] s1_near_qp_difference;
+  near_split_t s1_near_pq_same;
+  near_split_t s1_near_qp_same;
+  near_split_t s1_near_pq_above;
+  near_split_t s1_near_qp_above;
 
   always_comb begin
     p_exp = exp_t'(p.exp);
@@ -129,10 +137,6 @@ module xrt_fp_wsub
     };
 
     // near path: exponents within one, exact difference, no rounding needed
-    near_pq_same = near_subtract({p.sig, 1'b0}, {q.sig, 1'b0});
-    near_qp_same = NEAR_W'(near_subtract({q.sig, 1'b0}, {p.sig, 1'b0}));
-    near_pq_above = NEAR_W'(near_subtract({p.sig, 1'b0}, {1'b0, q.sig}));
-    near_qp_above = NEAR_W'(near_subtract({q.sig, 1'b0}, {1'b0, p.sig}));
     p_above = p_minus_q == exp_t'(1);
     q_above = q_minus_p == exp_t'(1);
     near = subtract && !p.zero && !q.zero && (p_minus_q == exp_t'(0) || p_above || q_above);
@@ -159,11 +163,10 @@ module xrt_fp_wsub
     end
     s1_near_above <= p_above || q_above;
     s1_q_above <= q_above;
-    s1_near_borrow <= near_pq_same[NEAR_W];
-    s1_near_pq_above <= near_pq_above;
-    s1_near_qp_above <= near_qp_above;
-    s1_near_pq_difference <= NEAR_W'(near_pq_same);
-    s1_near_qp_difference <= near_qp_same;
+    s1_near_pq_same <= near_split({p.sig, 1'b0}, {q.sig, 1'b0});
+    s1_near_qp_same <= near_split({q.sig, 1'b0}, {p.sig, 1'b0});
+    s1_near_pq_above <= near_split({p.sig, 1'b0}, {1'b0, q.sig});
+    s1_near_qp_above <= near_split({q.sig, 1'b0}, {1'b0, p.sig});
   end
 
   // STAGE 2: FAR SUM WITH BINARY64 ROUNDING, NEAR NORMALIZATION
@@ -204,6 +207,7 @@ module xrt_fp_wsub
   logic [DOUBLE_W-1:0] far_normal;
   round_t [LEAD_OFFSETS-1:0] far_info;  // for leading exponents s1_exp + 0, 1, 2
   round_t far_round;
+  logic [NEAR_W:0] near_pq_same;  // the top bit is the borrow, so q is larger
   logic near_q_larger;
   logic near_sign;
   logic [NEAR_W-1:0] near_difference;
@@ -288,14 +292,15 @@ module xrt_fp_wsub
       default: far_round = far_info[2];
     endcase
 
-    near_q_larger = s1_near_above ? s1_q_above : s1_near_borrow;
+    near_pq_same = near_join(s1_near_pq_same);
+    near_q_larger = s1_near_above ? s1_q_above : near_pq_same[NEAR_W];
     near_sign = near_q_larger ? !s1_q_sign : s1_p_sign;
     if (s1_near_above) begin
-      near_difference = s1_q_above ? s1_near_qp_above : s1_near_pq_above;
-    end else if (s1_near_borrow) begin
-      near_difference = s1_near_qp_difference;
+      near_difference = NEAR_W'(near_join(s1_q_above ? s1_near_qp_above : s1_near_pq_above));
+    end else if (near_pq_same[NEAR_W]) begin
+      near_difference = NEAR_W'(near_join(s1_near_qp_same));
     end else begin
-      near_difference = s1_near_pq_difference;
+      near_difference = NEAR_W'(near_pq_same);
     end
     near_zeros = NEAR_ZEROS_W'(NEAR_W);
     for (int i = 0; i < NEAR_W; i++) begin
