@@ -392,47 +392,62 @@ module xrt_fetch
     end
   end
 
-  // HAND-OFF
+  // S4 HAND-OFF
+  // The line leaves S3 through its mux into a register, and the pipes see
+  // only flops: this stage and the ray store's registered read data.
 
   line_data_t line_data;
+  line_data_t s4_line;
+  logic s4_valid;
+  fetch_kind_e s4_kind;
+  slot_t s4_slot;
+  logic [1:0] s4_tri_mask;
+  logic [INST_W-1:0] s4_inst_id;
   pipe_ray_t ray;
   logic handoff;
 
   assign line_data = s3_first ? replay_data[s3_buffer] : ram_data;
-  assign ray = ray_rd_data;
-  assign handoff = s3_valid && !s3_error;
+  assign handoff   = s3_valid && !s3_error;
 
-  assign box_valid = handoff && (s3.kind == FETCH_NODE);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s4_valid <= 1'b0;
+    else s4_valid <= handoff;
+  end
+
+  // An instance record is moved to the lower half here, so the transform
+  // input has no mux.
+  always_ff @(posedge clk) begin
+    if (handoff) begin
+      s4_kind <= s3.kind;
+      s4_slot <= s3.slot;
+      s4_tri_mask <= s3.tri_mask;
+      s4_inst_id <= {s3.line[INST_W-2:0], s3.half};
+      s4_line[LINE_BITS-1:LINE_BITS/2] <= line_data[LINE_BITS-1:LINE_BITS/2];
+      s4_line[LINE_BITS/2-1:0] <= (s3.kind == FETCH_INST && s3.half)
+          ? line_data[LINE_BITS-1:LINE_BITS/2] : line_data[LINE_BITS/2-1:0];
+    end
+  end
+
+  assign ray = ray_rd_data;
+
+  assign box_valid = s4_valid && (s4_kind == FETCH_NODE);
   assign box_in = '{
-          slot: s3.slot,
-          node: node_t'(line_data),
+          slot: s4_slot,
+          node: node_t'(s4_line),
           origin: ray.rec.origin,
           rcp: ray.rec.rcp,
           tmin: ray.rec.tmin,
           t_best: ray.t_best
       };
 
-  assign tri_valid = handoff && (s3.kind == FETCH_TRI);
-  assign tri_in = '{
-          slot: s3.slot,
-          tris: tri_line_t'(line_data),
-          tri_mask: s3.tri_mask,
-          ray: ray
-      };
+  assign tri_valid = s4_valid && (s4_kind == FETCH_TRI);
+  assign tri_in = '{slot: s4_slot, tris: tri_line_t'(s4_line), tri_mask: s4_tri_mask, ray: ray};
 
-  assign xform_valid = handoff && (s3.kind == FETCH_INST);
+  assign xform_valid = s4_valid && (s4_kind == FETCH_INST);
   assign xform_in = '{
-          slot: s3.slot,
-          inst:
-          s3.half
-          ?
-          inst_t'(line_data[LINE_BITS-1:LINE_BITS/2])
-          :
-          inst_t
-          '(
-          line_data[LINE_BITS/2-1:0]
-          ),
-          inst_id: {s3.line[INST_W-2:0], s3.half},
+          slot: s4_slot,
+          inst: inst_t'(s4_line[LINE_BITS/2-1:0]),
+          inst_id: s4_inst_id,
           origin: ray.rec.origin,
           dir: ray.rec.dir,
           tmin: ray.rec.tmin,
@@ -444,7 +459,7 @@ module xrt_fetch
   assign err = '{slot: s3.slot, status: s3_status, line: s3.line};
 
   // CREDITS
-  // A credit is taken when a line leaves S2, so S3 always hands off at once.
+  // A credit is taken when a line leaves S2, so a line never waits in S3 or S4.
 
   logic [Pipes-1:0] credit_return;
   credit_t [Pipes-1:0] credit_depth;
@@ -483,7 +498,8 @@ module xrt_fetch
   assign unused_mode = s3.mode;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign busy = s1_valid || s2_valid || s3_valid || append_valid || mshr_busy || replay_busy;
+  assign busy = s1_valid || s2_valid || s3_valid || s4_valid || append_valid || mshr_busy
+      || replay_busy;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -515,7 +531,7 @@ module xrt_fetch
         && !(s2_go && !s2_error && s2.kind == FETCH_NODE)));
   handoff_one_pipe :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {box_valid, tri_valid, xform_valid, err_valid}
+      {box_valid, tri_valid, xform_valid}
   ));
   handoff_known_kind :
   assert property (@(posedge clk) disable iff (!rst_n) handoff |-> s3.kind != 2'd3);

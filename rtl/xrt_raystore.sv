@@ -98,17 +98,27 @@ module xrt_raystore
   );
 
   // FETCH VIEW
+  // The record is registered after the mode select, so the pipes start from
+  // a flop. Read data reaches the pipes two cycles after the read.
+  logic rd_stage_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_q <= MODE_TLAS;
-    end else if (rd_valid) begin
-      mode_q <= rd_mode;
+      rd_stage_valid <= 1'b0;
+    end else begin
+      if (rd_valid) mode_q <= rd_mode;
+      rd_stage_valid <= rd_valid;
     end
   end
 
-  assign rd_data.rec     = (mode_q == MODE_BLAS) ? obj_rd : world_rd;
-  assign rd_data.t_best  = best_rd.t_best;
-  assign rd_data.has_hit = best_rd.has_hit;
+  always_ff @(posedge clk) begin
+    if (rd_stage_valid) begin
+      rd_data.rec     <= (mode_q == MODE_BLAS) ? obj_rd : world_rd;
+      rd_data.t_best  <= best_rd.t_best;
+      rd_data.has_hit <= best_rd.has_hit;
+    end
+  end
 
 `ifndef SYNTHESIS
   // ASSERTIONS

@@ -458,7 +458,7 @@ module tb_fetch;
         complete(xform_in.slot, 2);
       end
       if (err_valid && err_ready) check_err();
-      if (int'(box_valid) + int'(tri_valid) + int'(xform_valid) + int'(err_valid) > 1)
+      if (int'(box_valid) + int'(tri_valid) + int'(xform_valid) > 1)
         fail("more than one hand-off in a cycle");
       if (perf_hit) hit_count++;
       if (perf_miss) miss_count++;
@@ -605,10 +605,17 @@ module tb_fetch;
   end
 
   // RAY STORE STUB
-  // Data follows a read by one cycle and is garbage without one.
+  // Data follows a read by two cycles and is garbage without one.
+
+  logic ray_rd_stage_valid;
+  slot_t ray_rd_stage_slot;
+  mode_e ray_rd_stage_mode;
 
   always @(posedge clk) begin
-    if (ray_rd_valid) ray_rd_data <= ray_value(ray_rd_slot, ray_rd_mode);
+    ray_rd_stage_valid <= ray_rd_valid;
+    ray_rd_stage_slot  <= ray_rd_slot;
+    ray_rd_stage_mode  <= ray_rd_mode;
+    if (ray_rd_stage_valid) ray_rd_data <= ray_value(ray_rd_stage_slot, ray_rd_stage_mode);
     else
       ray_rd_data <= pipe_ray_t'({
         $urandom,
@@ -1021,15 +1028,17 @@ module tb_fetch;
           for (int w = 1; w <= CFG.cache_ways; w++) force_pick(line + w * sets, FETCH_TRI);
         end
         "stall_append": begin
-          // A misses, then a WINDOW end held at S3 stalls the pipe while A's
-          // beats return, so the first delivery meets the end of the stall
+          // A misses, then a WINDOW end held at S3 stalls the pipe until
+          // after A's last beat, so the first delivery meets the end of the
+          // stall
           latency_min = 1;
           latency_max = 1;
           err_ready_force = 0;
           force_pick(line, FETCH_NODE);
           force_pick(int'(window_lines) + 1, FETCH_NODE);
           force_pick(int'(window_lines) + 2, FETCH_TRI);
-          repeat (offset + 4) @(posedge clk);
+          wait_last_beat(line);
+          repeat (offset) @(posedge clk);
           err_ready_force = 1;
         end
         default: fail($sformatf("unknown case %s", name));
