@@ -514,21 +514,49 @@ module xrt_fetch
   assign credits_tri   = credits[FETCH_TRI];
   assign credits_xform = credits[FETCH_INST];
 
+  // A line is installed or on a register still taking waiters, never both.
+  // The lookup sees the install of this cycle, so a line may be looked up in
+  // any state.
   line_in_one_place :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s1_valid && !outside |-> !(tag_hit && cam_hit));
+  assert property (@(posedge clk) disable iff (!rst_n) !(s1_valid && tag_hit && cam_hit));
   no_pick_while_stalled :
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> advance && !(urgent && s1_valid));
   credits_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     credits_box <= credit_t'(CFG.box_fifo_depth) && credits_tri <= credit_t'(CFG.tri_fifo_depth)
         && credits_xform <= credit_t'(CFG.xform_fifo_depth));
+
+  // Credits of each pipe: none taken at zero, none returned at the depth.
+  // Single expressions, so the proofs read them as they are.
+  logic [Pipes-1:0] credit_take;
+
+  always_comb begin
+    for (int p = 0; p < Pipes; p++) credit_take[p] = s2_go && !s2_error && (int'(s2.kind) == p);
+  end
+
+  credits_box_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(credit_take[FETCH_NODE] && credits_box == '0));
+  credits_box_not_over_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(credit_return[FETCH_NODE] && !credit_take[FETCH_NODE]
+        && credits_box >= credit_t'(CFG.box_fifo_depth)));
+  credits_tri_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(credit_take[FETCH_TRI] && credits_tri == '0));
+  credits_tri_not_over_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(credit_return[FETCH_TRI] && !credit_take[FETCH_TRI]
+        && credits_tri >= credit_t'(CFG.tri_fifo_depth)));
+  credits_xform_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(credit_take[FETCH_INST] && credits_xform == '0));
+  credits_xform_not_over_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(credit_return[FETCH_INST] && !credit_take[FETCH_INST]
+        && credits_xform >= credit_t'(CFG.xform_fifo_depth)));
   credit_taken :
   assert property (@(posedge clk) disable iff (!rst_n) s2_go && !s2_error |-> credit_ok);
-  credit_not_lost :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(credit_return[FETCH_NODE] && credits_box == credit_t'(CFG.box_fifo_depth)
-        && !(s2_go && !s2_error && s2.kind == FETCH_NODE)));
   handoff_one_pipe :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {box_valid, tri_valid, xform_valid}

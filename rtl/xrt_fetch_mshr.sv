@@ -312,6 +312,25 @@ module xrt_fetch_mshr
   assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> int'(r_id) < Regs);
   inst_on_live_register :
   assert property (@(posedge clk) disable iff (!rst_n) inst_valid |-> valid[inst_index]);
+
+  // Bursts
+  // A burst, with or without an error beat, ends at its last beat before its
+  // register walks, is freed or is allocated again. Single expressions, so
+  // the proofs read them as they are.
+  burst_only_on_live_register :
+  assert property (@(posedge clk) disable iff (!rst_n) (due & ~valid) == '0);
+  burst_done_before_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_valid || !due[free_index]);
+  error_burst_done_before_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(start_take && error[start_index]) || !due[start_index]);
+  error_burst_done_before_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(release_valid && error[release_index]) || (!due[release_index] && beat[release_index] == '0));
+  error_burst_ends_at_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(r_stage_valid && r_stage_last) || (valid[r_stage_id] && due[r_stage_id]
+        && r_stage_beat == BeatW'(BEATS_PER_LINE - 1)));
 `endif
 
 endmodule

@@ -311,6 +311,50 @@ module xrt_fetch_replay
     append_valid |-> int'(append_req.slot) < Slots);
   fill_row_idle :
   assert property (@(posedge clk) disable iff (!rst_n) fill_want != '0 |-> int'(fill_row) < Regs);
+
+  // Waiters
+  // A slot is parked on a register from its append to its delivery, and each
+  // register counts its parked slots. The checks below are single
+  // expressions, so the proofs read them as they are.
+  logic [Slots-1:0] parked;
+  logic [MSHR_W-1:0] parked_on[Slots];
+  logic [SlotW:0] parked_count[Regs];
+  slot_index_t append_slot;
+  slot_index_t deliver_slot;
+
+  assign append_slot  = slot_index_t'(append_req.slot);
+  assign deliver_slot = slot_index_t'(walk_slot);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked <= '0;
+      for (int m = 0; m < Regs; m++) parked_count[m] <= '0;
+    end else begin
+      if (deliver_take) parked[deliver_slot] <= 1'b0;
+      if (list_append) parked[append_slot] <= 1'b1;
+      if (list_append && !(deliver_take && append_index == walk_index))
+        parked_count[reg_index_t'(append_index)] <= parked_count[reg_index_t'(append_index)] + 1'b1;
+      if (deliver_take && !(list_append && append_index == walk_index))
+        parked_count[reg_index_t'(walk_index)] <= parked_count[reg_index_t'(walk_index)] - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (list_append) parked_on[append_slot] <= append_index;
+  end
+
+  waiter_appended_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !list_append || !parked[append_slot]);
+  waiter_delivered_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !deliver_take || (parked[deliver_slot] && parked_on[deliver_slot] == walk_index));
+  waiter_joins_empty_register :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(list_append && append_alloc) || parked_count[reg_index_t'(append_index)] == '0);
+  waiters_delivered_before_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !release_valid || (parked_count[reg_index_t'(release_index)] == (SlotW + 1)'(1)
+        && !(list_append && append_index == release_index)));
 `endif
 
 endmodule
