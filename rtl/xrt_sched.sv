@@ -26,6 +26,7 @@ module xrt_sched
   localparam int TURN_W = $clog2(STARVE_PERIOD + 1);
   localparam int EXPRESS_DEPTH = CFG.express_depth;
   localparam int EXPRESS_COUNT_W = $clog2(EXPRESS_DEPTH + 1);
+  localparam int ORDER_COUNT_W = $clog2(NUM_SLOTS + 1);
 
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [CLASS_W-1:0] class_t;
@@ -100,23 +101,36 @@ module xrt_sched
   // ISSUE AND OUTPUT STAGE
 
   logic read_pending_q;  // RAM read issued last cycle
+  logic read_express_q;  // that read is for the express order
   index_t read_slot_q;
   logic out_valid_q;
   fetch_req_t out_q;
   logic spare_valid_q;
+  logic spare_express_q;
   fetch_req_t spare_q;
 
   assign pick_valid = out_valid_q;
   assign pick = out_q;
 
-  // EXPRESS FIFO
+  // EXPRESS FRONT AND ORDER
 
-  logic express_in_valid;
-  logic express_in_ready;
-  logic express_out_valid;
-  logic express_out_ready;
-  fetch_req_t express_out;
-  logic [EXPRESS_COUNT_W-1:0] express_count;
+  // The front FIFO holds whole requests and issues straight to the output
+  // register. Express pushes that find it full, or that find older express
+  // requests in the order, keep only their slot number in the order FIFO and
+  // their request in the RAM. A slot is queued at most once, so the order
+  // FIFO never fills.
+  logic front_in_valid;
+  logic front_in_ready;
+  logic front_valid;
+  logic front_ready;
+  fetch_req_t front_out;
+  logic [EXPRESS_COUNT_W-1:0] front_count;
+  logic order_in_valid;
+  logic order_in_ready;
+  logic order_valid;
+  logic order_ready;
+  index_t order_slot;
+  logic [ORDER_COUNT_W-1:0] order_count;
 
   xrt_fifo #(
       .T    (fetch_req_t),
@@ -124,14 +138,38 @@ module xrt_sched
   ) u_express_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (express_in_valid),
-      .in_ready (express_in_ready),
+      .in_valid (front_in_valid),
+      .in_ready (front_in_ready),
       .in_data  (push.req),
-      .out_valid(express_out_valid),
-      .out_ready(express_out_ready),
-      .out_data (express_out),
-      .count    (express_count)
+      .out_valid(front_valid),
+      .out_ready(front_ready),
+      .out_data (front_out),
+      .count    (front_count)
   );
+
+  xrt_fifo #(
+      .T    (index_t),
+      .DEPTH(NUM_SLOTS)
+  ) u_express_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (order_in_valid),
+      .in_ready (order_in_ready),
+      .in_data  (slot_index(push.req.slot)),
+      .out_valid(order_valid),
+      .out_ready(order_ready),
+      .out_data (order_slot),
+      .count    (order_count)
+  );
+
+  // An express read still in the RAM or the spare register would be
+  // overtaken by a request sent straight to the output, so the front and the
+  // bypass wait for it.
+  logic order_clear;
+
+  assign order_clear = !order_valid
+      && !(read_pending_q && read_express_q)
+      && !(spare_valid_q && spare_express_q);
 
   // ISSUE DECISION
 
@@ -146,11 +184,14 @@ module xrt_sched
   logic   take_starve;
   logic   bypass_offer;
   logic   express_want;
-  logic   take_express;
+  logic   take_front;
   logic   take_bypass;
+  logic   take_direct;
+  logic   take_order;
   logic   take_age;
   logic   issue;
   class_t age_class;
+  logic   ready_read;
   logic   read_en;
   index_t read_slot;
 
@@ -171,11 +212,18 @@ module xrt_sched
   assign starve_claim = turn && starve_fresh;
   assign take_starve = starve_claim && read_ok;
 
-  assign bypass_offer = push_valid && push.express && !express_out_valid;
-  assign express_want = express_out_valid || bypass_offer;
-  assign take_express = !starve_claim && express_want && express_ok;
-  assign take_bypass = take_express && !express_out_valid;
-  assign express_out_ready = take_express && express_out_valid;
+  // Express order: front FIFO, then the order FIFO, then the bypass of an
+  // empty order. An express push that goes to the order FIFO behind a read
+  // still in flight keeps the age pick back too, at the cost of an idle issue
+  // cycle, so that no express request waits behind an age pick.
+  assign bypass_offer = push_valid && push.express && !front_valid && order_clear;
+  assign express_want = front_valid || order_valid || (push_valid && push.express);
+  assign take_front = !starve_claim && front_valid && express_ok;
+  assign take_bypass = !starve_claim && bypass_offer && express_ok;
+  assign take_direct = take_front || take_bypass;
+  assign take_order = !starve_claim && !front_valid && order_valid && read_ok;
+  assign front_ready = take_front;
+  assign order_ready = take_order;
 
   // Oldest class first: the class after the current epoch is the oldest one
   // that can still be live.
@@ -190,19 +238,24 @@ module xrt_sched
 
   assign take_age = !starve_claim && !express_want && (|cand_valid_q) && read_ok;
 
-  assign issue = take_starve || take_express || take_age;
-  assign read_en = take_starve || take_age;
-  assign read_slot = take_starve ? starve_slot_q : cand_slot_q[age_class];
+  assign issue = take_starve || take_direct || take_order || take_age;
+  assign ready_read = take_starve || take_age;
+  assign read_en = ready_read || take_order;
+  assign read_slot = starve_claim ? starve_slot_q : order_valid ? order_slot : cand_slot_q[age_class];
 
   // PUSH
 
   logic   to_ready;
+  logic   store;
   logic   epoch_advance;
   class_t next_epoch;
   class_t new_class;
 
-  assign express_in_valid = push_valid && push.express && !take_bypass && express_in_ready;
-  assign to_ready = push_valid && !take_bypass && !express_in_valid;
+  assign front_in_valid = push_valid && push.express && !take_bypass && order_clear
+      && front_in_ready;
+  assign order_in_valid = push_valid && push.express && !take_bypass && !front_in_valid;
+  assign to_ready = push_valid && !push.express;
+  assign store = to_ready || order_in_valid;
 
   assign next_epoch = epoch_q + 1'b1;
   assign epoch_advance = push_valid && push.first &&
@@ -230,7 +283,7 @@ module xrt_sched
       .ren  (read_en),
       .raddr(read_slot),
       .rdata(read_entry),
-      .wen  (to_ready),
+      .wen  (store),
       .waddr(slot_index(push.req.slot)),
       .wdata(write_entry)
   );
@@ -241,9 +294,9 @@ module xrt_sched
     if (!rst_n) begin
       ready_q <= '0;
       class_q <= '0;
-      aged_q <= '0;
+      aged_q  <= '0;
     end else begin
-      if (read_en) begin
+      if (ready_read) begin
         ready_q[read_slot] <= 1'b0;
       end
       if (to_ready) begin
@@ -254,7 +307,7 @@ module xrt_sched
       end
       if (push_valid && push.first) begin
         class_q[slot_index(push.req.slot)] <= new_class;
-        aged_q[slot_index(push.req.slot)] <= 1'b1;
+        aged_q[slot_index(push.req.slot)]  <= 1'b1;
       end
     end
   end
@@ -262,12 +315,12 @@ module xrt_sched
   // EPOCHS
 
   class_t free_class;
-  logic free_aged;
+  logic   free_aged;
 
   // A ray that ends before its first push (a procedural root, say) never
   // took a class, so its free releases nothing.
   assign free_class = class_q[slot_index(free_slot)];
-  assign free_aged = free_valid && aged_q[slot_index(free_slot)];
+  assign free_aged  = free_valid && aged_q[slot_index(free_slot)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,25 +412,28 @@ module xrt_sched
 
   // OUTPUT REGISTER AND SPARE
 
-  fetch_req_t express_req;
+  fetch_req_t direct_req;
   fetch_req_t read_req;
 
-  assign express_req = express_out_valid ? express_out : push.req;
-  assign read_req = request_of(read_slot_q, read_entry);
+  assign direct_req = front_valid ? front_out : push.req;
+  assign read_req   = request_of(read_slot_q, read_entry);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pending_q <= 1'b0;
+      read_express_q <= 1'b0;
       read_slot_q <= '0;
       out_valid_q <= 1'b0;
       spare_valid_q <= 1'b0;
+      spare_express_q <= 1'b0;
     end else begin
       read_pending_q <= read_en;
+      read_express_q <= take_order;
       if (read_en) begin
         read_slot_q <= read_slot;
       end
 
-      if (take_express) begin
+      if (take_direct) begin
         out_valid_q   <= 1'b1;
         spare_valid_q <= spare_valid_q || read_pending_q;
       end else if (hold) begin
@@ -386,16 +442,19 @@ module xrt_sched
         out_valid_q   <= spare_valid_q || read_pending_q;
         spare_valid_q <= spare_valid_q && read_pending_q;
       end
+      if (read_pending_q && (!spare_valid_q || (!take_direct && !hold))) begin
+        spare_express_q <= read_express_q;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take_express) begin
-      out_q <= express_req;
+    if (take_direct) begin
+      out_q <= direct_req;
     end else if (!hold) begin
       out_q <= spare_valid_q ? spare_q : read_req;
     end
-    if (read_pending_q && (!spare_valid_q || (!take_express && !hold))) begin
+    if (read_pending_q && (!spare_valid_q || (!take_direct && !hold))) begin
       spare_q <= read_req;
     end
   end
@@ -405,18 +464,60 @@ module xrt_sched
   // The disable condition reads rst_n as data, which is harmless in checks.
   /* verilator lint_off SYNCASYNCNET */
 
-  // Slots pushed and not yet handed over to the fetch unit
-  slot_vec_t queued_q;
+  // Picks of other slots that may come between a push and its pick. An
+  // express request waits for at most every other slot and one starvation
+  // turn per STARVE_PERIOD - 1 express picks. An age request waits for one
+  // turn per slot, a partial period, and front requests that pass a read
+  // parked in the spare register. Both include the three requests that may
+  // already sit in the read, spare and output registers.
+  localparam int TURN_SHARE = (NUM_SLOTS + STARVE_PERIOD - 2) / (STARVE_PERIOD - 1);
+  localparam int EXPRESS_WAIT_LIMIT = NUM_SLOTS + TURN_SHARE + 3;
+  localparam int AGE_WAIT_LIMIT = STARVE_PERIOD * NUM_SLOTS + STARVE_PERIOD + EXPRESS_DEPTH;
+  localparam int WAIT_W = $clog2(AGE_WAIT_LIMIT + 1);
+  localparam int GAP_LIMIT = 3;  // cycles from a push into an idle scheduler to pick_valid
+
+  slot_vec_t queued_q;  // pushed and not yet handed to the fetch unit
+  slot_vec_t express_q;
+  logic [NUM_SLOTS-1:0][WAIT_W-1:0] wait_q;  // picks of other slots since the push
+  logic [NUM_SLOTS-1:0][ORDER_COUNT_W-1:0] ticket_q;  // express push number
+  logic [ORDER_COUNT_W-1:0] express_pushes_q;
+  logic [ORDER_COUNT_W-1:0] express_picks_q;
+  logic [2:0] gap_q;  // cycles with a queued slot and no pick on offer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queued_q <= '0;
+      express_q <= '0;
+      wait_q <= '0;
+      ticket_q <= '0;
+      express_pushes_q <= '0;
+      express_picks_q <= '0;
+      gap_q <= '0;
     end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (pop && queued_q[s] && index_t'(s) != slot_index(pick.slot) && wait_q[s] != '1) begin
+          wait_q[s] <= wait_q[s] + 1'b1;
+        end
+      end
       if (pop) begin
         queued_q[slot_index(pick.slot)] <= 1'b0;
+        if (express_q[slot_index(pick.slot)]) begin
+          express_picks_q <= express_picks_q + 1'b1;
+        end
       end
       if (push_valid) begin
         queued_q[slot_index(push.req.slot)] <= 1'b1;
+        express_q[slot_index(push.req.slot)] <= push.express;
+        wait_q[slot_index(push.req.slot)] <= '0;
+        if (push.express) begin
+          ticket_q[slot_index(push.req.slot)] <= express_pushes_q;
+          express_pushes_q <= express_pushes_q + 1'b1;
+        end
+      end
+      if (pick_valid || queued_q == '0) begin
+        gap_q <= '0;
+      end else if (gap_q != '1) begin
+        gap_q <= gap_q + 1'b1;
       end
     end
   end
@@ -424,10 +525,11 @@ module xrt_sched
   initial begin
     assert (NUM_SLOTS == (1 << INDEX_W))
     else $error("slot count must be a power of two");
-    assert (STARVE_PERIOD >= 1 && EPOCH_RAYS >= 1 && EXPRESS_DEPTH >= 1)
+    assert (STARVE_PERIOD >= 2 && EPOCH_RAYS >= 1 && EXPRESS_DEPTH >= 1)
     else $error("scheduler configuration out of range");
   end
 
+  // pushes and frees
   assert property (@(posedge clk) disable iff (!rst_n)
       push_valid |-> int'(push.req.slot) < NUM_SLOTS && !queued_q[slot_index(
       push.req.slot
@@ -446,37 +548,65 @@ module xrt_sched
   assert property (@(posedge clk) disable iff (!rst_n) free_aged |-> live_q[free_class] != '0)
   else $error("free of a slot whose class holds no live ray");
 
+  // every push picked exactly once
+  pick_was_pushed :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> queued_q[slot_index(
       pick.slot
   )])
   else $error("pick of a slot that was not pushed");
 
+  express_in_push_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && express_q[slot_index(
+      pick.slot
+  )] |-> ticket_q[slot_index(
+      pick.slot
+  )] == express_picks_q)
+  else $error("express slot %0d picked out of push order", pick.slot);
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_slot_checks
+    pick_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queued_q[s] |-> 32'(wait_q[s]) < (express_q[s] ? EXPRESS_WAIT_LIMIT : AGE_WAIT_LIMIT))
+    else $error("slot %0d waited %0d picks", s, wait_q[s]);
+  end
+
+  no_stall_while_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(gap_q) <= GAP_LIMIT)
+  else $error("slots queued and no pick on offer for %0d cycles", gap_q);
+
+  // issue and output
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_valid && !pick_ready |=> pick_valid && $stable(
       pick
   ))
   else $error("pick changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) read_en |-> ready_q[read_slot])
+  assert property (@(posedge clk) disable iff (!rst_n) ready_read |-> ready_q[read_slot])
   else $error("issue of a slot that is not ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (ready_q & express_q) == '0)
+  else $error("express slot in the age ready set");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(hold && spare_valid_q && read_pending_q))
   else $error("scheduler output overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {take_starve, take_express, take_age}
+      {take_starve, take_front, take_bypass, take_order, take_age}
   ))
   else $error("more than one issue in a cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) order_in_valid |-> order_in_ready)
+  else $error("express order full");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(front_count) + 32'(order_count) <= NUM_SLOTS)
+  else $error("express requests outnumber the slots");
 
   for (genvar k = 0; k < NUM_CLASSES; k++) begin : gen_class_checks
     assert property (@(posedge clk) disable iff (!rst_n)
         cand_valid_q[k] |-> ready_q[cand_slot_q[k]] && class_q[cand_slot_q[k]] == class_t'(k))
     else $error("class candidate is not a ready slot of its class");
   end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      express_in_valid |-> !express_out_valid || express_count != '0)
-  else $error("express FIFO count out of step");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

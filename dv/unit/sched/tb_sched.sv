@@ -1,4 +1,4 @@
-// Checks xrt_sched for pick order, express lane, starvation bound and age epochs.
+// Checks xrt_sched for pick order, express order, starvation bound and age epochs.
 module tb_sched;
   import xrt_pkg::*;
 
@@ -12,10 +12,14 @@ module tb_sched;
   localparam int EPOCH_RAYS = CFG.epoch_rays;
   localparam int EXPRESS_DEPTH = CFG.express_depth;
   localparam int CLASSES = 8;
-  // Picks between a push and its pick: the starvation bound, one period
-  // before the first turn and the pipeline.
-  localparam longint BOUND = PERIOD * SLOTS + PERIOD + 4;
+  // Picks from a push to its own pick. An age request waits for one turn per
+  // slot, a partial period and the front requests that pass a read parked in
+  // the spare register. An express request at place N of the express order
+  // waits for N - 1 older ones, ceil(N / (PERIOD - 1)) turns and the three
+  // requests already in the output pipeline.
+  localparam longint BOUND = PERIOD * SLOTS + PERIOD + EXPRESS_DEPTH;
   localparam int RANDOM_CYCLES = SLOTS > 64 ? 8000 : 20000;
+  localparam int BURST_PUSHES = 256;
 
   // DUT
 
@@ -75,8 +79,10 @@ module tb_sched;
   fetch_req_t request[SLOTS];
   longint push_cycle[SLOTS];
   longint push_pick_count[SLOTS];
-  bit express_path[SLOTS];  // went to the express FIFO or its bypass
+  bit is_express[SLOTS];
+  bit direct_path[SLOTS];  // front FIFO or bypass, straight to the output register
   bit express_found_empty[SLOTS];
+  longint express_limit[SLOTS];  // picks bound from its place in the express order
   longint epoch_of[SLOTS];
   bit frozen[SLOTS];  // left alone by the random driver
 
@@ -87,13 +93,18 @@ module tb_sched;
   longint held_epoch_pushes;
 
   int express_queue[$];
+  int direct_outstanding;
+  int order_outstanding;
   longint cycle;
   longint picks;
+  longint last_stall;  // last cycle with pick_ready low
+  longint max_express_wait = 0;
+  longint express_cycle_checks = 0;
 
   // Issue times are known only while pick_ready has been high since reset.
   bit strict;
   bit issued_at[longint];
-  bit express_seen[longint];
+  bit direct_seen[longint];
   bit turn_read_at[longint];
   longint express_issue[int];  // slot to issue time, for the FIFO priority check
   longint delayed_express[$];
@@ -101,17 +112,21 @@ module tb_sched;
   function automatic void model_reset();
     foreach (state[s]) begin
       state[s] = IDLE;
-      express_path[s] = 1'b0;
+      is_express[s] = 1'b0;
+      direct_path[s] = 1'b0;
     end
     live.delete();
     current_epoch = 0;
     epoch_rays = 0;
     express_queue.delete();
+    direct_outstanding = 0;
+    order_outstanding = 0;
     cycle = 0;
     picks = 0;
+    last_stall = 0;
     issued_at.delete();
     issue_total = 0;
-    express_seen.delete();
+    direct_seen.delete();
     turn_read_at.delete();
     express_issue.delete();
     delayed_express.delete();
@@ -154,7 +169,7 @@ module tb_sched;
   function automatic void check_age(int slot, longint issue);
     age_checked++;
     foreach (state[x]) begin
-      if (x != slot && state[x] == QUEUED && !express_path[x] && push_cycle[x] <= issue - 2) begin
+      if (x != slot && state[x] == QUEUED && !is_express[x] && push_cycle[x] <= issue - 2) begin
         check(!(epoch_of[x] < epoch_of[slot] || (epoch_of[x] == epoch_of[slot] && x < slot)),
               $sformatf(
               "slot %0d (epoch %0d) issued at %0d before slot %0d (epoch %0d)",
@@ -166,17 +181,74 @@ module tb_sched;
               ));
       end
     end
+    // An express push in the cycle of the issue already holds the age pick back.
     foreach (state[x]) begin
-      if (express_path[x] && state[x] == QUEUED && push_cycle[x] < issue) begin
+      if (is_express[x] && state[x] == QUEUED && push_cycle[x] <= issue) begin
         check(0, $sformatf("age pick at %0d while express slot %0d waits", issue, x));
       end
     end
     foreach (express_issue[x]) begin
       if (express_issue[x] < issue - 1000) express_issue.delete(x);
-      else if (express_issue[x] >= issue && push_cycle[x] < issue && express_path[x]) begin
+      else if (express_issue[x] >= issue && push_cycle[x] <= issue && is_express[x]) begin
         check(0, $sformatf("age pick at %0d ahead of express slot %0d", issue, x));
       end
     end
+  endfunction
+
+  // BURST BOOKKEEPING
+  // During an express burst every age pick but the two already in the output
+  // registers must be a starvation turn: the first queued age slot after the
+  // previous turn, with PERIOD - 1 express picks between two turns.
+
+  bit burst_on = 1'b0;
+  int burst_pushes;
+  int burst_age_picks;
+  int burst_express_picks;
+  int burst_gap;
+  int burst_turns;
+  int burst_pointer;
+  longint burst_pointer_cycle;
+  longint burst_gap_checks = 0;
+  longint burst_chain_checks = 0;
+
+  function automatic void burst_pick(int slot);
+    if (!burst_on) return;
+    if (is_express[slot]) begin
+      burst_gap++;
+      burst_express_picks++;
+      if (burst_pushes == BURST_PUSHES && express_queue.size() == 0) burst_on = 1'b0;
+      return;
+    end
+    burst_age_picks++;
+    if (burst_age_picks <= 2) return;
+    // Slots pushed before the previous turn was picked were in the ready set
+    // when this turn was read. Later pushes are rays that turns took and that
+    // came back, so they sit behind the pointer.
+    if (burst_pointer >= 0) begin
+      for (int step = 1; step < SLOTS; step++) begin
+        automatic int x = (burst_pointer + step) % SLOTS;
+        if (x == slot) break;
+        if (state[x] == QUEUED && !is_express[x] && push_cycle[x] < burst_pointer_cycle) begin
+          check(0, $sformatf(
+                "burst turn took slot %0d, slot %0d comes first after slot %0d",
+                slot,
+                x,
+                burst_pointer
+                ));
+          break;
+        end
+      end
+      burst_chain_checks++;
+    end
+    if (burst_turns >= 2) begin
+      check(burst_gap == PERIOD - 1, $sformatf(
+            "burst: %0d express picks between two turns, expected %0d", burst_gap, PERIOD - 1));
+      burst_gap_checks++;
+    end
+    burst_turns++;
+    burst_pointer = slot;
+    burst_pointer_cycle = cycle;
+    burst_gap = 0;
   endfunction
 
   // MONITOR
@@ -185,7 +257,9 @@ module tb_sched;
     if (rst_n) begin
       cycle++;
 
-      // picks first, so a push sees the FIFO as the DUT does
+      if (!pick_ready) last_stall = cycle;
+
+      // picks first, so a push sees the express order as the DUT does
       if (pick_valid && pick_ready) begin
         automatic int s = int'(pick.slot);
         longint issue;
@@ -196,44 +270,68 @@ module tb_sched;
         check(pick == request[s], $sformatf("pick payload of slot %0d", s));
         wait_picks = picks - push_pick_count[s];
         if (wait_picks > max_wait) max_wait = wait_picks;
-        check(wait_picks <= BOUND, $sformatf("slot %0d waited %0d picks", s, wait_picks));
 
-        if (express_path[s]) begin
+        if (is_express[s]) begin
+          if (wait_picks > max_express_wait) max_express_wait = wait_picks;
+          check(wait_picks <= express_limit[s], $sformatf(
+                "express slot %0d waited %0d picks, bound %0d", s, wait_picks, express_limit[s]));
           check(express_queue.size() != 0 && express_queue[0] == s, $sformatf(
                 "express slot %0d out of order", s));
           if (express_queue.size() != 0) void'(express_queue.pop_front());
+          if (direct_path[s]) direct_outstanding--;
+          else order_outstanding--;
           if (strict) begin
-            issue = cycle - 1;
+            automatic int held = 0;
+            if (direct_path[s]) begin
+              issue = cycle - 1;
+              direct_seen[cycle] = 1'b1;
+            end else begin
+              while (direct_seen.exists(cycle - 1 - held)) held++;
+              issue = cycle - 2 - held;
+            end
             check(!issued_at.exists(issue), "two issues in one cycle");
             issued_at[issue] = 1'b1;
             issue_total++;
-            express_seen[cycle] = 1'b1;
             express_issue[s] = issue;
             if (express_found_empty[s]) begin
               if (cycle - push_cycle[s] == 1) bypass_seen++;
               else delayed_express.push_back(push_cycle[s]);
               check(cycle - push_cycle[s] <= 2, $sformatf(
-                    "express slot %0d took %0d cycles from an empty FIFO", s, cycle - push_cycle[s]
+                    "express slot %0d took %0d cycles from an empty order", s, cycle - push_cycle[s]
                     ));
             end
           end
-        end else if (strict) begin
-          automatic int held = 0;
-          longint number;
-          while (express_seen.exists(cycle - 1 - held)) held++;
-          issue = cycle - 2 - held;
-          check(!issued_at.exists(issue), "two issues in one cycle");
-          check(push_cycle[s] <= issue - 2, $sformatf("slot %0d issued too early", s));
-          number = issues_before(issue) + 1;
-          issued_at[issue] = 1'b1;
-          issue_total++;
-          if (number % PERIOD == 0) begin
-            turn_read_at[issue] = 1'b1;
-            turn_picks++;
-          end else begin
-            check_age(s, issue);
+          // with pick_ready high since the push, the bound holds in cycles too
+          if (push_cycle[s] > last_stall) begin
+            express_cycle_checks++;
+            check(cycle - push_cycle[s] <= express_limit[s] - 1, $sformatf(
+                  "express slot %0d took %0d cycles, bound %0d",
+                  s,
+                  cycle - push_cycle[s],
+                  express_limit[s] - 1
+                  ));
+          end
+        end else begin
+          check(wait_picks <= BOUND, $sformatf("slot %0d waited %0d picks", s, wait_picks));
+          if (strict) begin
+            automatic int held = 0;
+            longint number;
+            while (direct_seen.exists(cycle - 1 - held)) held++;
+            issue = cycle - 2 - held;
+            check(!issued_at.exists(issue), "two issues in one cycle");
+            check(push_cycle[s] <= issue - 2, $sformatf("slot %0d issued too early", s));
+            number = issues_before(issue) + 1;
+            issued_at[issue] = 1'b1;
+            issue_total++;
+            if (number % PERIOD == 0) begin
+              turn_read_at[issue] = 1'b1;
+              turn_picks++;
+            end else begin
+              check_age(s, issue);
+            end
           end
         end
+        burst_pick(s);
         state[s] = FLIGHT;
       end
 
@@ -250,9 +348,20 @@ module tb_sched;
         request[s] = push.req;
         push_cycle[s] = cycle;
         push_pick_count[s] = picks;
-        express_path[s] = push.express && express_queue.size() < EXPRESS_DEPTH;
-        express_found_empty[s] = push.express && express_queue.size() == 0;
-        if (express_path[s]) express_queue.push_back(s);
+        // Express rule: the front FIFO or the bypass while no request waits
+        // in the order FIFO or is read for it, else the order FIFO.
+        is_express[s] = push.express;
+        direct_path[s] = 1'b0;
+        express_found_empty[s] = 1'b0;
+        if (push.express) begin
+          automatic longint place = express_queue.size() + 1;
+          direct_path[s] = order_outstanding == 0 && direct_outstanding < EXPRESS_DEPTH;
+          express_found_empty[s] = order_outstanding == 0 && direct_outstanding == 0;
+          if (direct_path[s]) direct_outstanding++;
+          else order_outstanding++;
+          express_queue.push_back(s);
+          express_limit[s] = place + (place + PERIOD - 2) / (PERIOD - 1) + 3;
+        end
       end
 
       // A ray that ends before its first push frees a slot that took no class.
@@ -459,6 +568,91 @@ module tb_sched;
     check(longest > 2 * PERIOD, "young slot never had to wait for a starvation turn");
   endtask
 
+  // A burst of 256 express pushes among age rays. The express rays are pushed
+  // first, so that they are the oldest, and leave in age order. With the
+  // fetch unit stalled the output registers then take two age rays and the
+  // express rays come back at once. After that every ray that leaves comes
+  // back, express ones as express until 256 express pushes are made.
+  task automatic phase_burst(input int ready_percent_burst);
+    int express_rays = SLOTS - SLOTS * 3 / 8;
+    int waited = 0;
+    $display("express burst among age rays, pick_ready %0d%%", ready_percent_burst);
+    restart(1'b0);
+    pick_ready = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      @(negedge clk);
+      idle_inputs();
+      drive_push(s, 1'b1, 1'b0);
+    end
+    @(negedge clk);
+    idle_inputs();
+    pick_ready = 1'b1;
+    while (waited < 100000) begin
+      automatic bit express_left = 1'b0;
+      automatic int age_back = -1;
+      for (int s = 0; s < express_rays; s++) if (state[s] == QUEUED) express_left = 1'b1;
+      if (!express_left) break;
+      @(negedge clk);
+      idle_inputs();
+      for (int s = express_rays; s < SLOTS; s++) if (state[s] == FLIGHT) age_back = s;
+      if (age_back >= 0) drive_push(age_back, 1'b0, 1'b0);
+      waited++;
+    end
+    pick_ready = 1'b0;
+    repeat (8) begin
+      automatic int age_back = -1;
+      @(negedge clk);
+      idle_inputs();
+      for (int s = express_rays; s < SLOTS; s++) if (state[s] == FLIGHT) age_back = s;
+      if (age_back >= 0) drive_push(age_back, 1'b0, 1'b0);
+    end
+
+    burst_on = 1'b1;
+    burst_pushes = 0;
+    burst_age_picks = 0;
+    burst_express_picks = 0;
+    burst_gap = 0;
+    burst_turns = 0;
+    burst_pointer = -1;
+    for (int s = 0; s < express_rays; s++) begin
+      @(negedge clk);
+      idle_inputs();
+      drive_push(s, 1'b0, 1'b1);
+      burst_pushes++;
+    end
+    @(negedge clk);
+    idle_inputs();
+    cycles(4);
+
+    waited = 0;
+    while (burst_on && waited < 100000) begin
+      automatic int back = -1;
+      @(negedge clk);
+      idle_inputs();
+      pick_ready = $urandom % 100 < ready_percent_burst;
+      if (burst_pushes < BURST_PUSHES) begin
+        for (int s = 0; s < express_rays; s++) if (state[s] == FLIGHT) back = s;
+        if (back >= 0) begin
+          drive_push(back, 1'b0, 1'b1);
+          burst_pushes++;
+        end
+      end
+      if (back < 0) begin
+        for (int s = express_rays; s < SLOTS; s++) if (state[s] == FLIGHT) back = s;
+        if (back >= 0) drive_push(back, 1'b0, 1'b0);
+      end
+      waited++;
+    end
+    check(!burst_on, "burst: express order never drained");
+    burst_on = 1'b0;
+    drain("burst");
+    $display("burst: %0d express pushes, %0d express picks, %0d turns, %0d age picks",
+             burst_pushes, burst_express_picks, burst_turns, burst_age_picks);
+    check(burst_pushes == BURST_PUSHES, "burst: not every express push made");
+    check(burst_turns >= burst_express_picks / PERIOD - 1, "burst: too few starvation turns");
+    check(burst_turns >= 3, "burst: fewer than three starvation turns");
+  endtask
+
   // An old ray stays live while thousands of new rays pass, so the epoch
   // counter reaches the class the old ray holds and must not wait there.
   task automatic phase_epoch();
@@ -629,18 +823,25 @@ module tb_sched;
     phase_unpushed();
     phase_random(1'b1, RANDOM_CYCLES);
     phase_express();
+    phase_burst(100);
+    phase_burst(70);
     phase_starvation();
     phase_epoch();
     phase_random(1'b0, RANDOM_CYCLES);
     phase_reset();
     if (errors != 0 || total_picks < 10000 || age_checked < 5000 || turn_picks == 0 ||
-        unpushed_frees < 1000) begin
+        unpushed_frees < 1000 || burst_gap_checks < 4 || burst_chain_checks < 4 ||
+        express_cycle_checks < 1000) begin
       $fatal(1, "FAIL: %0d errors, %0d picks, %0d age checks, %0d turns, %0d unpushed frees",
-             errors, total_picks, age_checked, turn_picks, unpushed_frees);
+             errors, total_picks, age_checked, turn_picks, unpushed_frees,
+             ", %0d burst gap checks, %0d burst chain checks, %0d express cycle checks",
+             burst_gap_checks, burst_chain_checks, express_cycle_checks);
     end
     $display(
         "PASS: %0d picks, %0d age checks, %0d turn picks, %0d bypasses, longest wait %0d, %0d unpushed frees",
         total_picks, age_checked, turn_picks, bypass_seen, max_wait, unpushed_frees);
+    $display("PASS: longest express wait %0d picks, %0d express cycle checks, %0d burst gap checks",
+             max_express_wait, express_cycle_checks, burst_gap_checks);
     $finish;
   end
 
