@@ -461,6 +461,8 @@ module tb_sched;
     foreach (frozen[s]) frozen[s] = 1'b0;
     strict = strict_mode;
     pick_ready = 1'b1;
+    ready_percent = 100;
+    unpushed_percent = 0;
     rst_n = 1'b1;
   endtask
 
@@ -566,6 +568,29 @@ module tb_sched;
              longest, BOUND);
     check(young_waits.size() >= 3, "young slot starved outright");
     check(longest > 2 * PERIOD, "young slot never had to wait for a starvation turn");
+  endtask
+
+  // Express pushes at nearly the pick rate, so that the express order grows
+  // past the front FIFO, then at half the rate, so that it drains while new
+  // express pushes and age rays meet its last reads.
+  task automatic phase_express_tail(input bit strict_mode);
+    $display("express order filling and draining, %s",
+             strict_mode ? "pick_ready high" : "backpressure");
+    restart(strict_mode);
+    first_percent = 30;
+    free_percent = 10;
+    unpushed_percent = 0;
+    ready_percent = strict_mode ? 100 : 60;
+    repeat (3) begin
+      push_percent = 100;
+      express_percent = 95;
+      random_traffic = 1'b1;
+      cycles(1500);
+      push_percent = 60;
+      express_percent = 50;
+      cycles(1500);
+    end
+    drain("express tail");
   endtask
 
   // A burst of 256 express pushes among age rays. The express rays are pushed
@@ -823,6 +848,8 @@ module tb_sched;
     phase_unpushed();
     phase_random(1'b1, RANDOM_CYCLES);
     phase_express();
+    phase_express_tail(1'b1);
+    phase_express_tail(1'b0);
     phase_burst(100);
     phase_burst(70);
     phase_starvation();
