@@ -8,32 +8,88 @@
 #define WAYS 4
 #define SLOTS 256
 #define LATENCY 400
-#define LINE_CYCLES 4  /* 128 B at 32 B a cycle */
-#define HIT_LOOP 50    /* cycles from a pick to the next ready on a hit */
+#define BEAT_BYTES 32
+#define HIT_LOOP 50  /* cycles from a pick to the next ready on a hit */
+#define MAX_LEVELS 16
 
 /* TRACES */
 
+enum { K_TLAS, K_INST, K_BLAS, K_TRI, KINDS };
+enum { C_FIRST, C_EVICTED, C_RESUME, C_OTHER, CAUSES };
+
+static const char *kind_name[KINDS] = {"TLAS node", "instance record", "BLAS node", "triangle line"};
+static const char *cause_name[CAUSES] = {"first reference", "after eviction", "after resume",
+                                         "other"};
+
 typedef struct {
-  uint32_t *lines;
+  uint32_t line;
+  uint8_t kind;
+  uint8_t half;  /* the record's half of its line */
+  uint8_t reread;
+} access_t;
+
+typedef struct {
+  access_t *items;
   int count, capacity;
 } trace_t;
 
+typedef struct {
+  trace_t *trace;
+  const xrt_walk_t *walk;
+} visit_context_t;
+
 static void on_visit(void *context, int kind, uint32_t line, int reread)
 {
-  (void)kind;
-  (void)reread;
-  trace_t *trace = context;
+  visit_context_t *v = context;
+  trace_t *trace = v->trace;
   if (trace->count == trace->capacity) {
     trace->capacity = trace->capacity ? 2 * trace->capacity : 64;
-    trace->lines = realloc(trace->lines, trace->capacity * sizeof *trace->lines);
+    trace->items = realloc(trace->items, trace->capacity * sizeof *trace->items);
   }
-  trace->lines[trace->count++] = line;
+  access_t *a = &trace->items[trace->count++];
+  a->line = line;
+  a->half = 0;
+  a->reread = (uint8_t)reread;
+  if (kind == XRT_VISIT_XFORM) {
+    a->kind = K_INST;
+    a->half = v->walk->next_ref & 1;
+  } else if (kind == XRT_VISIT_TRI) {
+    a->kind = K_TRI;
+  } else {
+    a->kind = v->walk->mode ? K_BLAS : K_TLAS;
+  }
+}
+
+/* POLICY */
+
+enum { INSTALL_MRU, INSTALL_LRU, INSTALL_NONE };
+
+typedef struct {
+  int inst_install;  /* where a record line goes */
+  int inst_half;     /* read only the record's 64-byte half */
+  int leaf_install;  /* where a bottom-level TLAS node goes */
+  int pin_levels;    /* TLAS levels locked in the cache once installed */
+  int mshr;          /* miss registers, 0 for unlimited */
+} policy_t;
+
+static int parse_install(const char *text, int *out)
+{
+  if (!strcmp(text, "mru"))
+    *out = INSTALL_MRU;
+  else if (!strcmp(text, "lru"))
+    *out = INSTALL_LRU;
+  else if (!strcmp(text, "none"))
+    *out = INSTALL_NONE;
+  else
+    return 1;
+  return 0;
 }
 
 /* CACHE */
 
 typedef struct {
-  int valid[SETS][WAYS];
+  uint8_t halves[SETS][WAYS];  /* valid halves, bit 0 the lower */
+  uint8_t locked[SETS][WAYS];
   uint32_t tag[SETS][WAYS];
   int plru[SETS];  /* bit 0 root, bit 1 left pair, bit 2 right pair; a set bit points right */
 } cache_t;
@@ -51,44 +107,124 @@ static void touch(cache_t *c, int set, int way)
   c->plru[set] = bits;
 }
 
+/* Points the tree at the way, so it is the next victim. */
+static void demote(cache_t *c, int set, int way)
+{
+  int bits = c->plru[set];
+  if (way < 2) {
+    bits &= ~1;
+    bits = (way == 1) ? (bits | 2) : (bits & ~2);
+  } else {
+    bits |= 1;
+    bits = (way == 3) ? (bits | 4) : (bits & ~4);
+  }
+  c->plru[set] = bits;
+}
+
 static int victim(const cache_t *c, int set)
 {
   for (int way = 0; way < WAYS; way++)
-    if (!c->valid[set][way])
+    if (!c->halves[set][way])
       return way;
   int bits = c->plru[set];
-  if (!(bits & 1))
-    return (bits & 2) ? 1 : 0;
-  return (bits & 4) ? 3 : 2;
+  int way = !(bits & 1) ? ((bits & 2) ? 1 : 0) : ((bits & 4) ? 3 : 2);
+  if (!c->locked[set][way])
+    return way;
+  /* a locked victim passes to its pair, then to the other pair */
+  if (!c->locked[set][way ^ 1])
+    return way ^ 1;
+  for (int other = (way ^ 2) & 2; other < ((way ^ 2) & 2) + 2; other++)
+    if (!c->locked[set][other])
+      return other;
+  return -1;
 }
 
-static int lookup(cache_t *c, uint32_t line)
+static int find(const cache_t *c, uint32_t line)
 {
   int set = line % SETS;
   for (int way = 0; way < WAYS; way++)
-    if (c->valid[set][way] && c->tag[set][way] == line / SETS) {
-      touch(c, set, way);
-      return 1;
-    }
-  return 0;
+    if (c->halves[set][way] && c->tag[set][way] == line / SETS)
+      return way;
+  return -1;
 }
 
-static void install(cache_t *c, uint32_t line)
+/* LINE STATE */
+
+enum { L_NEW, L_CACHED, L_EVICTED, L_UNCACHED };
+
+typedef struct {
+  uint8_t state;
+  uint8_t level;  /* TLAS level, 0 the root */
+  uint8_t is_leaf_node;
+} line_info_t;
+
+static line_info_t *info;
+
+static void install(cache_t *c, const policy_t *p, uint32_t line, int kind, int halves)
 {
   int set = line % SETS;
-  for (int way = 0; way < WAYS; way++)
-    if (c->valid[set][way] && c->tag[set][way] == line / SETS)
-      return;
-  int way = victim(c, set);
-  c->valid[set][way] = 1;
+  int way = find(c, line);
+  if (way >= 0) {
+    c->halves[set][way] |= (uint8_t)halves;
+    return;
+  }
+  int mode = INSTALL_MRU;
+  if (kind == K_INST)
+    mode = p->inst_install;
+  else if (kind == K_TLAS && info[line].is_leaf_node)
+    mode = p->leaf_install;
+  if (mode == INSTALL_NONE) {
+    info[line].state = L_UNCACHED;
+    return;
+  }
+  way = victim(c, set);
+  if (way < 0) {
+    info[line].state = L_UNCACHED;
+    return;
+  }
+  if (c->halves[set][way])
+    info[c->tag[set][way] * SETS + set].state = L_EVICTED;
+  c->halves[set][way] = (uint8_t)halves;
   c->tag[set][way] = line / SETS;
-  touch(c, set, way);
+  c->locked[set][way] = kind == K_TLAS && info[line].level < p->pin_levels;
+  info[line].state = L_CACHED;
+  if (mode == INSTALL_LRU)
+    demote(c, set, way);
+  else
+    touch(c, set, way);
+}
+
+/* TLAS LEVELS */
+
+static uint32_t rd32(const uint8_t *p)
+{
+  return (uint32_t)p[0] | ((uint32_t)p[1] << 8) | ((uint32_t)p[2] << 16) | ((uint32_t)p[3] << 24);
+}
+
+static void mark_levels(const xrt_scene_t *scene, uint32_t ref, int level, long lines)
+{
+  if ((ref >> 30) != XRT_REF_NODE)
+    return;
+  uint32_t line = ref & 0x3FFFFFFF;
+  if (line >= lines || level >= MAX_LEVELS || info[line].level <= level)
+    return;
+  info[line].level = (uint8_t)level;
+  const uint8_t *node = scene->image + (uint64_t)line * 128;
+  for (int i = 0; i < 4; i++) {
+    uint32_t child = rd32(&node[96 + 4 * i]);
+    if ((child >> 30) == XRT_REF_INST)
+      info[line].is_leaf_node = 1;
+    mark_levels(scene, child, level + 1, lines);
+  }
 }
 
 /* PENDING READS */
 
 typedef struct {
   uint32_t line;
+  int halves;
+  int kind;
+  long issue;
   long arrival;
 } pending_t;
 
@@ -147,15 +283,76 @@ static event_t heap_pop(heap_t *h)
   return top;
 }
 
+/* BUS TIMELINE */
+
+typedef struct {
+  int *busy;     /* beats on R a cycle */
+  int *waiting;  /* change of the count of reads not yet arrived */
+  long size;
+} timeline_t;
+
+static void timeline_grow(timeline_t *t, long need)
+{
+  if (need <= t->size)
+    return;
+  long size = t->size ? t->size : 1 << 18;
+  while (size < need)
+    size *= 2;
+  t->busy = realloc(t->busy, size * sizeof *t->busy);
+  t->waiting = realloc(t->waiting, size * sizeof *t->waiting);
+  memset(t->busy + t->size, 0, (size - t->size) * sizeof *t->busy);
+  memset(t->waiting + t->size, 0, (size - t->size) * sizeof *t->waiting);
+  t->size = size;
+}
+
+/* MAIN */
+
+static void usage(void)
+{
+  fprintf(stderr,
+          "usage: xrt_cache_sim [options] CASE.cfg\n"
+          "  --inst=mru|lru|none   record lines installed as most recent, as the next victim, or not\n"
+          "  --inst-half           records read as their own 64-byte half (two beats)\n"
+          "  --leaf=mru|lru        bottom-level TLAS nodes installed as most recent or next victim\n"
+          "  --pin=N               the top N TLAS levels stay locked once installed\n"
+          "  --mshr=N              miss registers (0 for unlimited, the default)\n");
+}
+
 int main(int argc, char **argv)
 {
-  if (argc < 2) {
-    fprintf(stderr, "usage: xrt_cache_sim CASE.cfg\n");
+  policy_t policy = {INSTALL_MRU, 0, INSTALL_MRU, 0, 0};
+  const char *path = NULL;
+  for (int i = 1; i < argc; i++) {
+    const char *arg = argv[i];
+    int bad = 0;
+    if (!strncmp(arg, "--inst=", 7))
+      bad = parse_install(arg + 7, &policy.inst_install);
+    else if (!strcmp(arg, "--inst-half"))
+      policy.inst_half = 1;
+    else if (!strncmp(arg, "--leaf=", 7))
+      bad = parse_install(arg + 7, &policy.leaf_install) || policy.leaf_install == INSTALL_NONE;
+    else if (!strncmp(arg, "--pin=", 6))
+      policy.pin_levels = atoi(arg + 6);
+    else if (!strncmp(arg, "--mshr=", 7))
+      policy.mshr = atoi(arg + 7);
+    else if (arg[0] != '-' && !path)
+      path = arg;
+    else
+      bad = 1;
+    if (bad) {
+      fprintf(stderr, "bad option %s\n", arg);
+      usage();
+      return 2;
+    }
+  }
+  if (!path) {
+    usage();
     return 2;
   }
+
   xrt_cfg_t cfg;
-  if (xrt_cfg_load(&cfg, argv[1])) {
-    fprintf(stderr, "cannot read %s\n", argv[1]);
+  if (xrt_cfg_load(&cfg, path)) {
+    fprintf(stderr, "cannot read %s\n", path);
     return 2;
   }
   xrt_scene_t scene;
@@ -166,14 +363,22 @@ int main(int argc, char **argv)
   xrt_scene_env(&env, &scene, &cfg);
   uint32_t seed = (uint32_t)xrt_cfg_num(&cfg, "seed", 1);
 
+  long num_lines = (long)env.window_lines;
+  info = calloc(num_lines, sizeof *info);
+  for (long l = 0; l < num_lines; l++)
+    info[l].level = MAX_LEVELS;
+  if (strcmp(xrt_cfg_str(&cfg, "scene", "blas"), "blas"))
+    mark_levels(&scene, scene.tlas_root, 0, num_lines);
+
   /* model traces */
   trace_t *traces = calloc(rays.count, sizeof *traces);
   xrt_walk_t *walk = calloc(1, sizeof *walk);
   xrt_resp_t cands[64], final;
   long status[16] = {0}, total_visits = 0;
   for (int i = 0; i < rays.count; i++) {
+    visit_context_t context = {&traces[i], walk};
     walk->on_visit = on_visit;
-    walk->visit_context = &traces[i];
+    walk->visit_context = &context;
     xrt_walk_ray(walk, &env, &rays.rays[i], seed, cands, 64, &final);
     status[final.status]++;
     total_visits += traces[i].count;
@@ -182,13 +387,16 @@ int main(int argc, char **argv)
   /* 256 interleaved rays, one lookup a cycle, misses merged per line */
   cache_t cache;
   memset(&cache, 0, sizeof cache);
-  int num_pending = 0;
+  int num_pending = 0, max_pending = 0;
   pending_t *pending = calloc(8192, sizeof *pending);
   heap_t ready = {0};
+  timeline_t timeline = {0};
   int position[SLOTS], ray_of[SLOTS];
   int next_ray = 0;
   long order = 0, now = 0, lookups = 0, hits = 0, reads = 0, merged = 0, port_free = 0;
-  long last_done = 0;
+  long register_waits = 0, last_done = 0, beats = 0;
+  long kind_lookups[KINDS] = {0}, kind_hits[KINDS] = {0}, kind_merged[KINDS] = {0};
+  long kind_reads[KINDS][CAUSES] = {{0}}, kind_beats[KINDS] = {0};
   for (int s = 0; s < SLOTS && next_ray < rays.count; s++) {
     ray_of[s] = next_ray++;
     position[s] = 0;
@@ -203,7 +411,7 @@ int main(int argc, char **argv)
     /* installs of reads that arrived by now */
     for (int p = 0; p < num_pending;) {
       if (pending[p].arrival <= now) {
-        install(&cache, pending[p].line);
+        install(&cache, &policy, pending[p].line, pending[p].kind, pending[p].halves);
         pending[p] = pending[--num_pending];
       } else {
         p++;
@@ -222,51 +430,131 @@ int main(int argc, char **argv)
       continue;
     }
 
-    uint32_t line = trace->lines[position[s]++];
-    lookups++;
+    const access_t *a = &trace->items[position[s]];
+    int need = (a->kind == K_INST) ? 1 << a->half : 3;
+    int set = a->line % SETS;
+    int way = find(&cache, a->line);
     long next;
-    if (lookup(&cache, line)) {
+    if (way >= 0 && (cache.halves[set][way] & need) == need) {
+      touch(&cache, set, way);
       hits++;
+      kind_hits[a->kind]++;
       next = now + HIT_LOOP;
     } else {
       long arrival = -1;
       for (int p = 0; p < num_pending; p++)
-        if (pending[p].line == line)
+        if (pending[p].line == a->line && (pending[p].halves & need) == need)
           arrival = pending[p].arrival;
+      if (arrival < 0 && policy.mshr && num_pending >= policy.mshr) {
+        /* no free register: the lookup is made again once the oldest read lands */
+        long first = pending[0].arrival;
+        for (int p = 1; p < num_pending; p++)
+          if (pending[p].arrival < first)
+            first = pending[p].arrival;
+        register_waits++;
+        heap_push(&ready, (event_t){first, order++, s});
+        now++;
+        continue;
+      }
       if (arrival < 0) {
+        int halves = (a->kind == K_INST && policy.inst_half) ? need : 3;
+        int count = (halves == 3) ? 4 : 2;
         long start = now + LATENCY > port_free ? now + LATENCY : port_free;
-        arrival = start + LINE_CYCLES;
+        arrival = start + count;
         port_free = arrival;
-        pending[num_pending].line = line;
-        pending[num_pending].arrival = arrival;
+        timeline_grow(&timeline, arrival + 1);
+        for (long c = start; c < arrival; c++)
+          timeline.busy[c]++;
+        timeline.waiting[now]++;
+        timeline.waiting[arrival]--;
+        pending[num_pending] = (pending_t){a->line, halves, a->kind, now, arrival};
         num_pending++;
+        if (num_pending > max_pending)
+          max_pending = num_pending;
+        int cause;
+        if (a->reread)
+          cause = C_RESUME;
+        else if (info[a->line].state == L_NEW)
+          cause = C_FIRST;
+        else if (info[a->line].state == L_EVICTED)
+          cause = C_EVICTED;
+        else
+          cause = C_OTHER;
+        if (info[a->line].state == L_NEW)
+          info[a->line].state = L_UNCACHED;
+        kind_reads[a->kind][cause]++;
+        kind_beats[a->kind] += count;
+        beats += count;
         reads++;
       } else {
         merged++;
+        kind_merged[a->kind]++;
       }
       next = arrival + HIT_LOOP;
     }
+    lookups++;
+    kind_lookups[a->kind]++;
+    position[s]++;
     heap_push(&ready, (event_t){next, order++, s});
     now++;
   }
 
+  /* bus use while a read waits */
+  long busy_waiting = 0, idle_waiting = 0, outstanding = 0;
+  for (long c = 0; c < timeline.size && c <= port_free; c++) {
+    outstanding += timeline.waiting[c];
+    if (outstanding > 0) {
+      if (timeline.busy[c])
+        busy_waiting++;
+      else
+        idle_waiting++;
+    }
+  }
+
   double hit_rate = (double)(lookups - reads) / lookups;
   double tag_hit_rate = (double)hits / lookups;
-  double ceiling = 32.0 / (128.0 * (1.0 - hit_rate));
-  printf("case %s\n", argv[1]);
+  double bytes_per_visit = (double)beats * BEAT_BYTES / lookups;
+  double ceiling = BEAT_BYTES / bytes_per_visit;
+  printf("case %s\n", path);
+  printf("policy: records %s%s, bottom TLAS nodes %s, %d TLAS levels locked, %d miss registers%s\n",
+         policy.inst_install == INSTALL_MRU ? "installed" :
+         policy.inst_install == INSTALL_LRU ? "installed as next victim" : "not installed",
+         policy.inst_half ? " and read as 64-byte halves" : "",
+         policy.leaf_install == INSTALL_MRU ? "installed" : "installed as next victim",
+         policy.pin_levels, policy.mshr, policy.mshr ? "" : " (unlimited)");
   printf("scene: %d instances over %d BLASes, %d triangles, TLAS %llu lines, BLAS %llu lines\n",
          scene.num_instances, scene.num_blas, scene.num_triangles,
          (unsigned long long)scene.tlas_lines, (unsigned long long)scene.blas_lines);
   printf("rays: %d, HIT %ld, MISS %ld, other %ld\n", rays.count, status[0], status[1],
          rays.count - status[0] - status[1]);
   printf("visits: %ld (%.1f a ray)\n", total_visits, (double)total_visits / rays.count);
-  printf("lookups %ld, tag hits %ld, merged misses %ld, line reads %ld\n", lookups, hits, merged,
-         reads);
+  printf("lookups %ld, tag hits %ld, merged misses %ld, line reads %ld, bytes read %ld\n", lookups,
+         hits, merged, reads, beats * BEAT_BYTES);
+  printf("%-16s %8s %8s %8s %8s", "MODEL reads", "lookups", "hits", "merged", "reads");
+  for (int c = 0; c < CAUSES; c++)
+    printf(" %16s", cause_name[c]);
+  printf(" %10s\n", "bytes");
+  for (int k = 0; k < KINDS; k++) {
+    long total = 0;
+    for (int c = 0; c < CAUSES; c++)
+      total += kind_reads[k][c];
+    printf("%-16s %8ld %8ld %8ld %8ld", kind_name[k], kind_lookups[k], kind_hits[k],
+           kind_merged[k], total);
+    for (int c = 0; c < CAUSES; c++)
+      printf(" %16ld", kind_reads[k][c]);
+    printf(" %10ld\n", kind_beats[k] * BEAT_BYTES);
+  }
+  printf("stack fill         not modelled\n");
+  printf("read bus while a read waits: %ld cycles busy, %ld idle (%.1f%% busy)\n", busy_waiting,
+         idle_waiting, 100.0 * busy_waiting / (busy_waiting + idle_waiting));
+  printf("reads outstanding at most %d, lookups that found no free register %ld\n", max_pending,
+         register_waits);
   printf("tag hit rate %.2f%%\n", 100.0 * tag_hit_rate);
   printf("hit rate %.2f%% (lookups without a read of their own)\n", 100.0 * hit_rate);
-  printf("bandwidth ceiling %.3f visits per cycle at 32 B/cycle\n", ceiling);
+  printf("bytes read a visit %.2f, bandwidth ceiling %.3f visits per cycle at 32 B/cycle\n",
+         bytes_per_visit, ceiling);
   printf("simulated %.3f visits per cycle (%ld cycles)\n", (double)lookups / last_done, last_done);
-  printf("hit rate %s the 68.75%% that 0.8 visits per cycle needs\n",
-         hit_rate >= 0.6875 ? "meets" : "is BELOW");
+  printf("bandwidth ceiling %s the 0.8 visits per cycle target\n",
+         ceiling >= 0.8 ? "meets" : "is BELOW");
   return 0;
 }
