@@ -9,7 +9,6 @@
 #define SLOTS 256
 #define LATENCY 400
 #define BEAT_BYTES 32
-#define HIT_LOOP 50  /* cycles from a pick to the next ready on a hit */
 #define MAX_LEVELS 16
 
 /* TRACES */
@@ -70,6 +69,7 @@ typedef struct {
   int leaf_install;  /* where a bottom-level TLAS node goes */
   int pin_levels;    /* TLAS levels locked in the cache once installed */
   int mshr;          /* miss registers, 0 for unlimited */
+  int loop;          /* cycles from a lookup to the ray's next ready */
 } policy_t;
 
 static int parse_install(const char *text, int *out)
@@ -315,12 +315,13 @@ static void usage(void)
           "  --inst-half           records read as their own 64-byte half (two beats)\n"
           "  --leaf=mru|lru        bottom-level TLAS nodes installed as most recent or next victim\n"
           "  --pin=N               the top N TLAS levels stay locked once installed\n"
-          "  --mshr=N              miss registers (0 for unlimited, the default)\n");
+          "  --mshr=N              miss registers (0 for unlimited, the default)\n"
+          "  --loop=N              cycles from a lookup or an arrival to the next ready (50)\n");
 }
 
 int main(int argc, char **argv)
 {
-  policy_t policy = {INSTALL_MRU, 0, INSTALL_MRU, 0, 0};
+  policy_t policy = {INSTALL_MRU, 0, INSTALL_MRU, 0, 0, 50};
   const char *path = NULL;
   for (int i = 1; i < argc; i++) {
     const char *arg = argv[i];
@@ -335,6 +336,8 @@ int main(int argc, char **argv)
       policy.pin_levels = atoi(arg + 6);
     else if (!strncmp(arg, "--mshr=", 7))
       policy.mshr = atoi(arg + 7);
+    else if (!strncmp(arg, "--loop=", 7))
+      bad = (policy.loop = atoi(arg + 7)) < 1;
     else if (arg[0] != '-' && !path)
       path = arg;
     else
@@ -392,6 +395,7 @@ int main(int argc, char **argv)
   heap_t ready = {0};
   timeline_t timeline = {0};
   int position[SLOTS], ray_of[SLOTS];
+  long hit_time[SLOTS], hit_loop_sum = 0, hit_loop_count = 0, latency_sum = 0;
   int next_ray = 0;
   long order = 0, now = 0, lookups = 0, hits = 0, reads = 0, merged = 0, port_free = 0;
   long register_waits = 0, last_done = 0, beats = 0;
@@ -400,6 +404,7 @@ int main(int argc, char **argv)
   for (int s = 0; s < SLOTS && next_ray < rays.count; s++) {
     ray_of[s] = next_ray++;
     position[s] = 0;
+    hit_time[s] = -1;
     heap_push(&ready, (event_t){s, order++, s});
   }
 
@@ -431,6 +436,11 @@ int main(int argc, char **argv)
     }
 
     const access_t *a = &trace->items[position[s]];
+    if (hit_time[s] >= 0) {
+      hit_loop_sum += now - hit_time[s];
+      hit_loop_count++;
+    }
+    hit_time[s] = -1;
     int need = (a->kind == K_INST) ? 1 << a->half : 3;
     int set = a->line % SETS;
     int way = find(&cache, a->line);
@@ -439,7 +449,8 @@ int main(int argc, char **argv)
       touch(&cache, set, way);
       hits++;
       kind_hits[a->kind]++;
-      next = now + HIT_LOOP;
+      hit_time[s] = now;
+      next = now + policy.loop;
     } else {
       long arrival = -1;
       for (int p = 0; p < num_pending; p++)
@@ -467,6 +478,7 @@ int main(int argc, char **argv)
           timeline.busy[c]++;
         timeline.waiting[now]++;
         timeline.waiting[arrival]--;
+        latency_sum += arrival - now;
         pending[num_pending] = (pending_t){a->line, halves, a->kind, now, arrival};
         num_pending++;
         if (num_pending > max_pending)
@@ -490,7 +502,7 @@ int main(int argc, char **argv)
         merged++;
         kind_merged[a->kind]++;
       }
-      next = arrival + HIT_LOOP;
+      next = arrival + policy.loop;
     }
     lookups++;
     kind_lookups[a->kind]++;
@@ -516,12 +528,13 @@ int main(int argc, char **argv)
   double bytes_per_visit = (double)beats * BEAT_BYTES / lookups;
   double ceiling = BEAT_BYTES / bytes_per_visit;
   printf("case %s\n", path);
-  printf("policy: records %s%s, bottom TLAS nodes %s, %d TLAS levels locked, %d miss registers%s\n",
+  printf("policy: records %s%s, bottom TLAS nodes %s, %d TLAS levels locked, %d miss registers%s, "
+         "loop %d cycles\n",
          policy.inst_install == INSTALL_MRU ? "installed" :
          policy.inst_install == INSTALL_LRU ? "installed as next victim" : "not installed",
          policy.inst_half ? " and read as 64-byte halves" : "",
          policy.leaf_install == INSTALL_MRU ? "installed" : "installed as next victim",
-         policy.pin_levels, policy.mshr, policy.mshr ? "" : " (unlimited)");
+         policy.pin_levels, policy.mshr, policy.mshr ? "" : " (unlimited)", policy.loop);
   printf("scene: %d instances over %d BLASes, %d triangles, TLAS %llu lines, BLAS %llu lines\n",
          scene.num_instances, scene.num_blas, scene.num_triangles,
          (unsigned long long)scene.tlas_lines, (unsigned long long)scene.blas_lines);
@@ -549,6 +562,8 @@ int main(int argc, char **argv)
          idle_waiting, 100.0 * busy_waiting / (busy_waiting + idle_waiting));
   printf("reads outstanding at most %d, lookups that found no free register %ld\n", max_pending,
          register_waits);
+  printf("mean read %.1f cycles from issue to arrival, hit loop %.1f cycles\n",
+         (double)latency_sum / reads, (double)hit_loop_sum / hit_loop_count);
   printf("tag hit rate %.2f%%\n", 100.0 * tag_hit_rate);
   printf("hit rate %.2f%% (lookups without a read of their own)\n", 100.0 * hit_rate);
   printf("bytes read a visit %.2f, bandwidth ceiling %.3f visits per cycle at 32 B/cycle\n",
