@@ -15,7 +15,7 @@ TB_VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TB_CC := gcc
 TB_CFLAGS := -std=gnu11 -O2 -g -Wall -Wextra -ffp-contract=off $(if $(TB_RING_ONLY),-DXRT_RING_ONLY)
 TB_REF_SRC := dv/ref/xrt_ref.c dv/ref/xrt_scene.c
-TB_SV := dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_top.sv
+TB_SV := dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_reads.sv dv/tb/tb_top.sv
 TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(or $(JOBS),8) --top-module tb_top \
              --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
              -O2 --output-split 20000 -CFLAGS "-O1" -Mdir $(TB_BUILD)/obj
@@ -52,8 +52,9 @@ test-top: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_ref_test
 	sh dv/tb/run_top.sh $(TB_BUILD) $(TB_KNOWN) $(TB_CASES)
 
 bench: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_cache_sim
-	$(TB_BUILD)/xrt_cache_sim $(TB_CASES_DIR)/bench.cfg
+	$(TB_BUILD)/xrt_cache_sim --mshr=128 --loop=100 $(TB_CASES_DIR)/bench.cfg
 	sh dv/tb/run_top.sh $(TB_BUILD) $(TB_KNOWN) $(TB_BENCH)
+	grep '^READS' $(TB_BUILD)/bench.log
 
 test-top-poppy: $(TB_BUILD)/xrt_ref_test
 	mkdir -p $(TB_BUILD)/poppy
