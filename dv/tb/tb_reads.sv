@@ -10,6 +10,17 @@ module tb_reads
     input logic                     clk,
     input logic                     rst_n,
     input logic                     invalidate,
+    // scheduler
+    input logic                     push_valid,
+    input sched_push_t              push,
+    input logic                     pick_valid,
+    input logic                     pick_ready,
+    input fetch_req_t               pick,
+    input logic                     advance,
+    input logic                     urgent,
+    input logic                     s1_valid,
+    input logic                     overflow_valid,
+    input logic                     free_any,
     // fetch S1 and allocation
     input logic                     lookup_valid,
     input fetch_req_t               lookup,
@@ -99,6 +110,19 @@ module tb_reads
   longint miss_loop_count = 0;
   longint hold_sum[4] = '{default: 0};  // AR queue, memory, replay queue, walk
   longint hold_count = 0;
+  longint push_time[SLOTS];
+  longint wait_sum = 0;
+  longint wait_count = 0;
+  longint queued = 0;  // rays pushed and not yet picked
+  longint queued_sum = 0;
+  longint pick_cycles = 0;
+  longint stall_held = 0;  // S2 held, so nothing advances
+  longint stall_replay = 0;  // a replay delivery keeps S1 full
+  longint stall_replay_miss = 0;  // of those, S1 holds a miss that needs no S2 slot
+  longint stall_overflow = 0;  // a released ray goes first
+  longint stall_other = 0;
+  longint no_pick = 0;
+  longint no_pick_queued = 0;  // while a ray pushed 8 or more cycles before waits
   longint hit_time[SLOTS];
   longint deliver_time[SLOTS];
   int node_open = 0;
@@ -145,10 +169,43 @@ module tb_reads
       for (int s = 0; s < SLOTS; s++) begin
         hit_time[s] = -1;
         deliver_time[s] = -1;
+        push_time[s] = -1;
       end
+      queued = 0;
       node_open = 0;
     end else begin
       cycle++;
+
+      // scheduler wait and pick stalls
+      queued_sum += queued;
+      if (push_valid) begin
+        push_time[int'(push.req.slot)] = cycle;
+        queued++;
+      end
+      if (pick_valid && pick_ready) begin
+        if (push_time[int'(pick.slot)] >= 0) begin
+          wait_sum += cycle - push_time[int'(pick.slot)];
+          wait_count++;
+          push_time[int'(pick.slot)] = -1;
+          queued--;
+        end
+        pick_cycles++;
+      end else if (pick_valid) begin
+        if (!advance) stall_held++;
+        else if (urgent && s1_valid) begin
+          stall_replay++;
+          if (!lookup_to_s2) stall_replay_miss++;
+        end
+        else if (overflow_valid && free_any) stall_overflow++;
+        else stall_other++;
+      end else begin
+        bit waiting;
+        waiting = 0;
+        for (int r = 0; r < SLOTS; r++)
+        if (push_time[r] >= 0 && cycle - push_time[r] >= 8) waiting = 1;
+        no_pick++;
+        if (waiting) no_pick_queued++;
+      end
 
       // lookups and loop times
       if (lookup_valid) begin
@@ -294,6 +351,13 @@ module tb_reads
                real'(read_latency_sum) / real'(read_latency_count),
                real'(hit_loop_sum) / real'(hit_loop_count), hit_loop_min,
                real'(miss_loop_sum) / real'(miss_loop_count));
+    if (wait_count > 0)
+      $display("READS scheduler: mean wait %0.1f cycles from push to pick, %0.1f rays waiting, picks in %0d cycles, none offered in %0d (%0d of them with a ray pushed 8 or more cycles before)",
+               real'(wait_sum) / real'(wait_count), real'(queued_sum) / real'(cycle), pick_cycles,
+               no_pick, no_pick_queued);
+    $display("READS pick refused in %0d cycles: %0d with S2 held, %0d for a replay delivery (%0d with a miss in S1), %0d for a released ray, %0d other",
+             stall_held + stall_replay + stall_overflow + stall_other, stall_held, stall_replay,
+             stall_replay_miss, stall_overflow, stall_other);
     if (hold_count > 0)
       $display("READS miss register held %0.1f cycles: %0.1f in the AR queue, %0.1f in memory, %0.1f waiting for replay, %0.1f in the walk",
                real'(hold_sum[0] + hold_sum[1] + hold_sum[2] + hold_sum[3]) / real'(hold_count),
@@ -312,6 +376,16 @@ bind xrt_top tb_reads #(
     .clk            (clk),
     .rst_n          (rst_n),
     .invalidate     (invalidate),
+    .push_valid     (sched_push_valid),
+    .push           (sched_push),
+    .pick_valid     (pick_valid),
+    .pick_ready     (pick_ready),
+    .pick           (pick),
+    .advance        (u_fetch.advance),
+    .urgent         (u_fetch.urgent),
+    .s1_valid       (u_fetch.s1_valid),
+    .overflow_valid (u_fetch.overflow_valid),
+    .free_any       (u_fetch.free_any),
     .lookup_valid   (u_fetch.s1_fire),
     .lookup         (u_fetch.s1),
     .lookup_to_s2   (u_fetch.s1_to_s2),
