@@ -6,7 +6,8 @@ MODELS       := xrt_fetch_msg xrt_fetch_pipe xrt_stack
 MODEL_LIMIT  := 300
 
 RUMUR        ?= rumur
-RUMUR_FLAGS  := --deadlock-detection stuck
+MODEL_THREADS ?= 2
+RUMUR_FLAGS  := --deadlock-detection stuck --threads $(MODEL_THREADS)
 MODEL_CC     ?= cc
 MODEL_CFLAGS := -O2 -mcx16
 

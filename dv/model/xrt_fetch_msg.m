@@ -5,19 +5,23 @@ const
   BEATS: 2;
   LOOKUPS: 2;                     -- lookups per ray before it retires
   MAX_WAYS: 2;
+  BUFFERS: 2;                     -- replay line buffers
 
 type
-  ray_t: 0..RAYS-1;
-  line_t: 0..LINES-1;
+  ray_t: scalarset(RAYS);
+  line_t: scalarset(LINES);
   reg_t: 0..REGS-1;
   beat_t: 0..BEATS-1;
   way_t: 0..MAX_WAYS-1;
   ways_t: 1..MAX_WAYS;
   list_t: 0..RAYS;
+  position_t: 0..RAYS-1;
+  buffer_t: scalarset(BUFFERS);
 
   row_t: array [beat_t] of line_t;  -- one beat carries the line it was read from
 
-  ray_state_t: enum { RAY_IDLE, RAY_READY, RAY_WAITING, RAY_PARKED, RAY_DONE, RAY_FAILED };
+  ray_state_t: enum { RAY_IDLE, RAY_READY, RAY_WAITING, RAY_PARKED, RAY_HANDOFF, RAY_DONE,
+                      RAY_FAILED };
   reg_state_t: enum { REG_FREE, REG_FETCH, REG_QUEUED, REG_WALK };
 
   ray_rec: record
@@ -25,6 +29,7 @@ type
     line: line_t;
     left: 0..LOOKUPS;
     reg: reg_t;
+    buffer: buffer_t;             -- first delivery still reading its line buffer
   end;
 
   miss_rec: record
@@ -34,6 +39,14 @@ type
     faulted: boolean;
     row: row_t;                   -- fill buffer row
     waiter: array [ray_t] of boolean;
+    loaded: boolean;              -- row read into a line buffer
+    buffer: buffer_t;
+    way: way_t;                   -- installed way, read by later deliveries
+  end;
+
+  line_buffer_rec: record
+    held: boolean;                -- loaded for a register not yet freed
+    row: row_t;
   end;
 
   burst_rec: record               -- memory side of one ARID
@@ -50,8 +63,9 @@ var
   tag: array [way_t] of line_t;   -- undefined when the way is invalid
   data: array [way_t] of row_t;
   lru: way_t;                     -- next victim of the 2-way tree
-  overflow: array [ray_t] of ray_t;
+  overflow: array [position_t] of ray_t;
   overflow_count: list_t;
+  line_buffer: array [buffer_t] of line_buffer_rec;
 
 -- HELPERS
 
@@ -79,6 +93,7 @@ begin
   end;
   undefine ray[r].line;
   undefine ray[r].reg;
+  undefine ray[r].buffer;
 end;
 
 procedure deliver(r: ray_t; row: row_t);
@@ -106,6 +121,19 @@ begin
   for r: ray_t do
     miss[m].waiter[r] := false;
   end;
+  miss[m].loaded := false;
+  undefine miss[m].buffer;
+  undefine miss[m].way;
+end;
+
+function walk_active(): boolean;
+begin
+  return exists m: reg_t do miss[m].state = REG_WALK endexists;
+end;
+
+function buffer_read_pending(b: buffer_t): boolean;
+begin
+  return exists r: ray_t do ray[r].state = RAY_HANDOFF & ray[r].buffer = b endexists;
 end;
 
 -- LOOKUP
@@ -227,20 +255,50 @@ ruleset m: reg_t; bad: boolean do
 end;
 
 -- REPLAY
+-- A complete register has its fill-buffer row read into a free line buffer
+-- before its walk starts, so the next walk can be loaded while one delivers.
+-- One register walks at a time. The first delivery installs the line and
+-- hands the buffer to the pipes later, later deliveries read the installed
+-- way, and an error walk ends every waiter.
+
+ruleset m: reg_t; b: buffer_t do
+  rule "line buffer load"
+    miss[m].state = REG_QUEUED & !miss[m].loaded &
+    !line_buffer[b].held & !buffer_read_pending(b)
+  ==>
+  begin
+    line_buffer[b].held := true;
+    line_buffer[b].row := miss[m].row;
+    miss[m].loaded := true;
+    miss[m].buffer := b;
+  end;
+end;
+
+procedure release_register(m: reg_t);
+var
+  b: buffer_t;
+begin
+  b := miss[m].buffer;
+  line_buffer[b].held := false;
+  free_register(m);
+end;
 
 ruleset m: reg_t; r: ray_t do
   rule "replay delivery"
-    (miss[m].state = REG_QUEUED | miss[m].state = REG_WALK) & miss[m].waiter[r]
+    ((miss[m].state = REG_QUEUED & miss[m].loaded & !walk_active()) | miss[m].state = REG_WALK) &
+    miss[m].waiter[r]
   ==>
   var
     victim: way_t;
+    first: boolean;
   begin
     if ray[r].state != RAY_WAITING | ray[r].reg != m then
       error "replay delivery to a ray that is not waiting on this register";
     end;
+    first := miss[m].state = REG_QUEUED;
 
     -- Install at the first delivery only
-    if miss[m].state = REG_QUEUED then
+    if first then
       if !miss[m].faulted then
         for w: way_t do
           assert !tag_match(w, miss[m].line) "line installed twice";
@@ -255,8 +313,9 @@ ruleset m: reg_t; r: ray_t do
           victim := lru;
         end;
         tag[victim] := miss[m].line;
-        data[victim] := miss[m].row;
+        data[victim] := line_buffer[miss[m].buffer].row;
         touch(victim);
+        miss[m].way := victim;
       end;
       miss[m].state := REG_WALK;
     end;
@@ -267,13 +326,26 @@ ruleset m: reg_t; r: ray_t do
       undefine ray[r].line;
       undefine ray[r].reg;
       undefine ray[r].left;
+    elsif first then
+      ray[r].state := RAY_HANDOFF;
+      ray[r].buffer := miss[m].buffer;
+      undefine ray[r].reg;
     else
-      deliver(r, miss[m].row);
+      deliver(r, data[miss[m].way]);
     end;
 
     if !exists x: ray_t do miss[m].waiter[x] endexists then
-      free_register(m);
+      release_register(m);
     end;
+  end;
+end;
+
+ruleset r: ray_t do
+  rule "first delivery hand-off"
+    ray[r].state = RAY_HANDOFF
+  ==>
+  begin
+    deliver(r, line_buffer[ray[r].buffer].row);
   end;
 end;
 
@@ -281,7 +353,9 @@ end;
 
 rule "invalidate while idle"
   !register_busy() & overflow_count = 0 &
-  forall r: ray_t do ray[r].state != RAY_WAITING & ray[r].state != RAY_READY endforall
+  forall r: ray_t do
+    ray[r].state != RAY_WAITING & ray[r].state != RAY_READY & ray[r].state != RAY_HANDOFF
+  endforall
 ==>
 begin
   undefine tag;
@@ -300,6 +374,7 @@ ruleset w: ways_t do
       ray[r].left := LOOKUPS;
       undefine ray[r].line;
       undefine ray[r].reg;
+      undefine ray[r].buffer;
     end;
     for m: reg_t do
       free_register(m);
@@ -312,6 +387,10 @@ ruleset w: ways_t do
     lru := 0;
     undefine overflow;
     overflow_count := 0;
+    for b: buffer_t do
+      line_buffer[b].held := false;
+      undefine line_buffer[b].row;
+    end;
   end;
 end;
 
@@ -360,7 +439,18 @@ invariant "a busy register has a waiter"
 invariant "parked rays are exactly the overflow list"
   forall r: ray_t do
     (ray[r].state = RAY_PARKED) =
-      (exists i: ray_t do i < overflow_count & overflow[i] = r endexists)
+      (exists i: position_t do i < overflow_count & overflow[i] = r endexists)
+  endforall;
+
+invariant "a held line buffer belongs to one loaded register"
+  forall b: buffer_t do
+    line_buffer[b].held =
+      (exists m: reg_t do miss[m].state != REG_FREE & miss[m].loaded & miss[m].buffer = b endexists)
+  endforall;
+
+invariant "a walking register is loaded"
+  forall m: reg_t do
+    miss[m].state = REG_WALK -> miss[m].loaded
   endforall;
 
 liveness "every ray completes"
