@@ -1,34 +1,38 @@
 Protocol models
 ===============
 
-The miss, fill, replay and install rules of xrt_fetch and the spill and fill order of xrt_stack are checked as Murphi models with rumur before their RTL is written. There are three models in dv/model: the node fetch at message level, the fetch pipeline cycle by cycle, and the per-ray stack. Each one is sized at the smallest point where requests collide, and idle fields are undefined so that dead data neither multiplies states nor can be read unnoticed (rumur reports a read of an undefined value as an error).
+The miss, fill, replay and install rules of xrt_fetch and the spill and fill order of xrt_stack are checked as Murphi models with rumur. There are three models in dv/model: the node fetch at message level, the fetch pipeline cycle by cycle as xrt_fetch implements it, and the per-ray stack. Each one is sized at the smallest point where requests collide, and idle fields are undefined so that dead data neither multiplies states nor can be read unnoticed (rumur reports a read of an undefined value as an error). Rays, lines and line buffers are scalarsets where the model treats them alike, so rumur's symmetry reduction merges states that differ only by their names.
 
-``make model`` generates, compiles (``cc -O2 -mcx16``) and runs every model in build/model. It fails when a model reports an error, when rumur is missing, or when a model runs past 300 s. It is not part of CI.
+``make model`` generates, compiles (``cc -O2 -mcx16``) and runs every model in build/model with two checker threads (``MODEL_THREADS``). It fails when a model reports an error, when rumur is missing, or when a model runs past 300 s. It is not part of CI. The pipeline model runs at two sizes. xrt_fetch_pipe_regs3 is made from xrt_fetch_pipe.m by changing three constants, and the build fails if any of them is not found.
 
 Every model runs with ``--deadlock-detection stuck``, so a state with no enabled rule is an error. A finished system always has an enabled rule (invalidate, or the slot-free rule of the stack), so a stuck state means pending work that cannot move. Each model also has a rumur ``liveness`` property: from every reachable state a state in which every ray has completed must be reachable.
 
 Results
 -------
 
-Run times are for 8 threads, first on a quiet host and then in one ``make model`` run on a host with a load average of about 50.
+Run times are from one ``make model`` run with two threads on a shared host with a load average of about 15.
 
-=============== ================================================= ========== ========= ==========
-model           sizes                                             states     quiet     loaded
-=============== ================================================= ========== ========= ==========
-xrt_fetch_msg   3 rays, 2 lookups each, 3 lines, 1 or 2 ways,     290,282    5 s       12 s
-                2 miss registers, 2-beat bursts
-xrt_fetch_pipe  3 rays, 2 lookups each, 2 lines, 1 or 2 ways,     230,836    18 s      40 s
-                2 miss registers, 2-beat bursts, steal after 4
-xrt_stack       one ray, ring of 4 in halves of 2, depth 10,      3,308,603  19 s      68 s
-                3 spill writes outstanding
-=============== ================================================= ========== ========= ==========
+===================== ============================================= ========== =======
+model                 sizes                                         states     time
+===================== ============================================= ========== =======
+xrt_fetch_msg         3 rays, 2 lookups each, 3 lines, 1 or 2 ways, 89,257     7 s
+                      2 miss registers, 2-beat bursts,
+                      2 line buffers
+xrt_fetch_pipe        3 rays, 2 lookups each, 2 lines, 1 or 2 ways, 124,516    33 s
+                      2 miss registers, 2-beat bursts, steal
+                      after 4
+xrt_fetch_pipe_regs3  as xrt_fetch_pipe with 3 miss registers,      12,210     5 s
+                      3 lines and 1 lookup per ray
+xrt_stack             one ray, ring of 4 in halves of 2, depth 10,  3,308,603  67 s
+                      3 spill writes outstanding
+===================== ============================================= ========== =======
 
-All three pass. Each model was also checked against mutants of its own rules (below), and every mutant fails, so the checks can fail.
+All four runs pass. Each model was also checked against mutants of its own rules (below), and every mutant fails, so the checks can fail.
 
 Message model
 -------------
 
-xrt_fetch_msg.m has one rule per message. A ray picks a line and looks it up. The lookup hits a valid way, joins the miss register that still takes waiters for the line, allocates a free register and issues its AR, or parks on the overflow list. The memory returns one beat at a time from any burst in flight, so bursts come back reordered and interleaved by ID, and any beat may carry an error. A beat for a register that is not fetching the burst's line is an error. At RLAST the register is queued for replay. Replay delivers the fill-buffer row to one waiter at a time in any order, installs the line at the first delivery when no beat had an error (first invalid way, else the pseudo-LRU way), and frees the register after its last waiter. A register with an error beat installs nothing and ends each waiter with AXI_READ. The overflow list releases its head whenever a register is free. Invalidate is allowed only when no register, ray or overflow entry is active. Both cache geometries are start states of one run.
+xrt_fetch_msg.m has one rule per message. A ray picks a line and looks it up. The lookup hits a valid way, joins the miss register that still takes waiters for the line, allocates a free register and issues its AR, or parks on the overflow list. The memory returns one beat at a time from any burst in flight, so bursts come back reordered and interleaved by ID, and any beat may carry an error. A beat for a register that is not fetching the burst's line is an error. At RLAST the register is queued for replay. A complete register has its fill-buffer row read into a free line buffer, which it holds until it is freed. One register walks at a time. It delivers to its waiters one at a time in any order, installs the line from its line buffer at the first delivery when no beat had an error (first invalid way, else the pseudo-LRU way), and frees the register after its last waiter. The first delivery is handed to the pipes by a separate message that reads the line buffer, so it can come any time later. Later deliveries read the way the first one installed. A line buffer can be loaded again only when no hand-off still reads it. A register with an error beat installs nothing and ends each waiter with AXI_READ. The overflow list releases its head whenever a register is free. Invalidate is allowed only when no register, ray or overflow entry is active. Both cache geometries are start states of one run.
 
 Data is modelled as the line number. Every beat carries the line of the burst that returned it, and a ray checks both beats against the line it asked for.
 
@@ -37,6 +41,7 @@ It checks:
 - a ray gets only the data of its line and is delivered exactly once;
 - a line is installed in one way at most, one register at most takes waiters for a line, and a line is never both installed and pending;
 - a register is never allocated while beats of its previous burst are due;
+- a line buffer is held by exactly one loaded register, and a walk never starts unloaded;
 - waiter lists, waiting rays and the overflow list agree;
 - every ray completes (liveness) and nothing deadlocks.
 
@@ -45,16 +50,20 @@ It leaves out the instance-leaf priority (replay order is free, which covers it)
 Pipeline model
 --------------
 
-xrt_fetch_pipe.m has one rule per clock edge. The inputs of a cycle are the scheduler pick (or none), the line a fresh ray asks for, one R beat with OKAY or an error, and an S3 stall. In a cycle:
+xrt_fetch_pipe.m has one rule per clock edge and follows xrt_fetch, xrt_fetch_mshr and xrt_fetch_replay signal by signal. The inputs of a cycle are the scheduler pick (or none) with the line a fresh ray asks for, one R beat with OKAY or an error, whether S2 is refused (no pipe credit, or an error hand-off held at S3), and which complete register a replay start takes when several are queued. In a cycle:
 
-- S2 reads the data RAM for a hit, appends the waiter or parks the ray for a miss of the previous cycle, and delivers the replay register's line to the head waiter when no hit uses the slot. The first delivery installs the line, and the tag and data write land at the edge.
-- S1 compares the tags and the CAM as they were at the start of the cycle, together with the install at S2 in the same cycle: a hit on the way being installed is a miss, a lookup of the installing line is a hit on the new way, and the register being delivered no longer matches. A miss with no match allocates the lowest free register and its AR.
-- The replay register loads the head of the replay queue when it is empty. A replay that has waited four unstalled cycles without a free S2 slot suppresses one pick.
-- A stall holds S1, S2, the replay delivery and the pick. R beats, RLAST and the replay register load go on.
+- S1 compares the tags, with the S2 install of the same cycle taken into account, and the CAM of registers that are not yet walking. A hit on the victim way is a miss, and a lookup of the installing line hits the new way. A hit goes to S2. A miss goes to the append stage, which allocates the lowest free register and its AR, or parks the ray on the overflow list.
+- The append stage is never held, and its waiter lands on the list at the next edge. An append to the register being walked is forwarded into the last-waiter check.
+- The walk offers its head waiter to S2, which takes it whenever S1 sends no hit there. The offer goes ahead of S1 and holds it after four unstalled cycles without a slot, and when S1 holds a lookup of the line whose first delivery is offered.
+- The first delivery marks the register walking, installs the line from its line buffer when S2 goes, and reads the same buffer again at S3 in the next cycle. Later deliveries read the way it installed. An error walk ends every waiter with AXI_READ and installs nothing.
+- A complete register is taken as the walk when there is none, or as the pending walk once the walk's own row has been read in full. The pending walk reads its row into the other line buffer and becomes the walk at the edge where the walk's last delivery is selected. Each column of a row is read in a cycle in which no R beat writes that column, and lands in the line buffer at the next edge. No register is taken while S2 holds a first delivery that is refused.
+- A refused S2 holds S1, S2, the pick and the walk. R beats, the append stage, row reads, landings and the S3 hand-off go on.
 
-It checks the same data, ownership and completion properties as the message model, and also that the lookup at S1 never finds its line both in the tags (after the install bypasses) and in a miss register, that no append reaches a free register, that every ray in the pipe is at S1 or S2, and that the replay queue and the register states agree.
+It checks the same data, ownership and completion properties as the message model. Data reaches a ray from the data RAM, the installed way or the line buffer, so a buffer that is overwritten or read before it lands is caught. It also checks that the lookup at S1 never finds its line both in the tags and in a miss register, that no append reaches a free register or a register after its first delivery, that every ray in the pipe is in exactly one stage, that the walk and the pending walk are exactly the registers taken for replay, and that no register is freed with beats due.
 
-It leaves out the window check, the ray record read, the pipe credits (a stall is any cycle), and the instance-leaf priority. The model has 2 lines, so the 2-way geometry never evicts. We ran a 3-line configuration once to cover 2-way eviction. It passed with 1,606,997 states in 264 s on the loaded host, too close to the limit to keep in ``make model``.
+The walk, the pending walk and a third complete register meet on the two line buffers only with three miss registers, so the model also runs with three registers, three lines and one lookup per ray (xrt_fetch_pipe_regs3). The base size has two registers, two lines and two lookups per ray.
+
+It leaves out the window check, the ray record read, the pipe credits (a refusal is any cycle with S2 full), the instance-leaf priority, the round-robin start pointer (the start is free among complete registers), the AR queue, and the R stage register in front of the table (a beat of the model is a beat at that stage). The base size has 2 lines, so the 2-way geometry never evicts, and at the three-register size no lookup follows an eviction.
 
 Stack model
 -----------
@@ -80,16 +89,19 @@ The models had to fix the following rules. The specification must state them.
 
 Fetch:
 
-1. A register is allocated at S1, and its CAM entry is valid from the next cycle. The ray's own append happens at S2 in the next cycle.
-2. S1 sees the miss registers as they were at the start of the cycle. A register freed at S2 can be allocated from the next cycle.
-3. A register stops matching in the CAM in the cycle of its first delivery, as a direct compare with the register at S2, and not only from the flop set at that edge. This holds for a walk with an error too, which installs nothing.
-4. The append at S2 lands before the walk checks for its last waiter. A register whose last delivery meets an append stays busy, and the appended ray is delivered next. When the list was empty (the allocating ray's append held by a stall), the appended ray is the head delivered in that cycle.
-5. An S2 slot is free for a replay whenever it holds no hit (empty, append or park).
-6. The replay wait counts unstalled cycles only, restarts at every delivery, and suppresses one pick at four.
-7. A stall holds S1, S2, the pick and the replay delivery. R beats, RLAST and the replay register load are not held.
-8. The victim is way 0 for one way. For two ways it is the first invalid way, else the pseudo-LRU way. The pseudo-LRU bit is updated on every S1 hit and every install.
-9. The overflow list releases its head when a register was free at the start of the cycle. The release comes before a park in the same cycle.
+1. A register is allocated at S1, and its CAM entry is valid from the next cycle. The ray's own append lands at the next edge from the append stage, which is never held.
+2. S1 sees the miss registers as they were at the start of the cycle. A register freed when its last delivery is selected can be allocated from the next cycle.
+3. A register stops matching in the CAM from the edge at which its first delivery is selected. A lookup at S1 of the line whose first delivery is offered in that cycle holds S1 for one cycle, because its append would land after the walk has passed the list. This holds for an error walk too.
+4. An append to the walk lands before the walk checks for its last waiter. A register whose last delivery meets an append stays busy, and the appended ray is delivered next.
+5. A replay takes the S2 slot whenever S1 sends no hit there (S1 empty or holding a miss).
+6. The replay wait counts unstalled cycles only and restarts at every delivery. At four the delivery goes ahead of S1, which is held.
+7. A refused S2 holds S1, S2, the pick and the walk. R beats, the append stage, row reads, landings and the S3 hand-off are not held.
+8. The victim is way 0 for one way. For two ways it is the first invalid way, else the pseudo-LRU way. The pseudo-LRU bit is updated on every S1 hit and every install, the hit last.
+9. Released rays go ahead of picks while a register is free. A release that would race the lookup at S1 for the last free register waits a cycle.
 10. An error walk ends every waiter with AXI_READ, including rays appended during the walk, and installs nothing.
+11. A complete register is taken as the walk when no walk or pending walk exists, or as the pending walk when the walk's own row has been read in full. Its row goes into the line buffer that the walk does not use.
+12. No register is taken while S2 holds a first delivery that is refused, because that delivery still writes the data RAM from its line buffer, and S3 reads the buffer once more in the next cycle. A row read lands at the edge after the read, which is never before the first delivery of the walk before has left S3.
+13. Later deliveries of a walk read the way its first delivery installed. No other install can reach that way before the walk's last delivery has left S2.
 
 Stack:
 
@@ -120,11 +132,23 @@ Fetch, append meets the last delivery (pipeline model, review finding 2):
 - The replay's first and only delivery to A is in the same cycle as B's append at S2.
 - Expected: M stays busy, B is delivered in the next free S2 slot with L's data, then M is freed. Freeing M on A's delivery loses B.
 
-Fetch, first append under a stall:
+Fetch, first delivery held by a stall:
 
-- Initial state: ray A at S1 misses L and allocates M.
-- S3 refuses for three cycles, during which both beats of M return and the replay register loads M.
-- Expected: in the first cycle after the stall, A's append and M's first delivery meet. A is delivered with L's data in that cycle, L is installed, and M is freed.
+- Initial state: ray A at S1 misses L and allocates M. A WINDOW end waits at S3 for the error port.
+- The S3 stall lasts while both beats of M return and the walk of M starts, and M's first delivery is selected in the last stalled cycle.
+- Expected: the delivery waits at S2 until the stall ends, L is installed with its line buffer in the cycle S2 goes, A gets L's data at S3, and M is freed.
+
+Fetch, row read while a first delivery is held (pipeline model with three registers):
+
+- Initial state: registers 0, 1 and 2 fetching lines K, L and M with one waiter each.
+- K completes and is walked. L completes and becomes the pending walk with its row read into the other buffer. K's only delivery is selected, so L becomes the walk, and S2 is then refused for two cycles while M completes.
+- Expected: M is not taken, and its row is not read, until K's delivery has left S2. K's ray gets K's data. Taking M as the pending walk in the stalled cycles puts M's row into K's buffer before K is installed, and K's way and ray get M's bytes.
+
+Fetch, row read right behind a first delivery (pipeline model with three registers):
+
+- Initial state: as above, without the stall.
+- K's only delivery goes through S2 in the cycle after it is selected. M is taken as the pending walk in that cycle, and its row is read into K's buffer.
+- Expected: the row of M lands at the edge after K's delivery has left S3, so K's ray gets K's data. A buffer written in the cycle of the read gives K's ray the bytes of M.
 
 Fetch, hit on the victim way (pipeline model, review finding 1):
 
@@ -184,11 +208,17 @@ model          change                                           failure
 ============== ================================================ =================================================
 xrt_fetch_msg  CAM matches a register while it is walked         line installed and pending at once
 xrt_fetch_msg  error beat queues the register before RLAST       burst in flight for a register not fetching
+xrt_fetch_msg  line buffer loaded while a hand-off reads it      ray gets data of another line
+xrt_fetch_msg  a second register walks beside the first          ray gets data of another line
 xrt_fetch_pipe S1 hit on the victim way is kept                  ray gets data of another line
 xrt_fetch_pipe no hit on the installing line                     line installed and pending at once
-xrt_fetch_pipe CAM matches walked registers                      line installed and pending at once
-xrt_fetch_pipe CAM mask only from the next cycle                 append to a free miss register
+xrt_fetch_pipe CAM matches walked registers                      line seen both in the tags and in a register
+xrt_fetch_pipe no same-line hold at the first delivery           waiter appended after the first delivery
 xrt_fetch_pipe last-waiter check ignores the same-cycle append   waiting ray on no list
+xrt_fetch_pipe pending walk before the walk's row is read        read of an undefined line buffer
+xrt_fetch_pipe one line buffer for the walk and the pending walk read of an undefined line buffer (three registers)
+xrt_fetch_pipe no start hold while a first delivery is refused   ray gets data of another line (three registers)
+xrt_fetch_pipe row read lands in the cycle of the read           ray gets data of another line (three registers)
 xrt_stack      background refill ignores B responses             read of undefined continuation at BLAS exit
 xrt_stack      BLAS blocks use their TLAS halves                 BLAS traffic spilled the TLAS top half
 xrt_stack      no drop of a claimed refill                       fill landed on live entries

@@ -2,7 +2,7 @@
 
 MODEL_DIR    := dv/model
 MODEL_BUILD  := build/model
-MODELS       := xrt_fetch_msg xrt_fetch_pipe xrt_stack
+MODELS       := xrt_fetch_msg xrt_fetch_pipe xrt_fetch_pipe_regs3 xrt_stack
 MODEL_LIMIT  := 300
 
 RUMUR        ?= rumur
@@ -32,6 +32,21 @@ model-run: $(MODEL_BINS)
 	  fi; \
 	done; \
 	exit $$status
+
+# The pipeline model again with three miss registers and one lookup per ray,
+# the smallest size at which a walk, a pending walk and a third complete
+# register meet on the two line buffers.
+PIPE_REGS3 := -e 's/^  REGS: 2;/  REGS: 3;/' -e 's/^  LINES: 2;/  LINES: 3;/' \
+              -e 's/^  LOOKUPS: 2;/  LOOKUPS: 1;/'
+
+$(MODEL_BUILD)/xrt_fetch_pipe_regs3.m: $(MODEL_DIR)/xrt_fetch_pipe.m
+	@mkdir -p $(MODEL_BUILD)
+	sed $(PIPE_REGS3) $< > $@
+	@test $$(grep -c -E '^  (REGS|LINES): 3;|^  LOOKUPS: 1;' $@) -eq 3 || { echo "$@: constants not found"; rm -f $@; exit 1; }
+
+$(MODEL_BUILD)/xrt_fetch_pipe_regs3.c: $(MODEL_BUILD)/xrt_fetch_pipe_regs3.m
+	@command -v $(RUMUR) > /dev/null || { echo "rumur not found (apt package rumur)"; exit 1; }
+	$(RUMUR) --quiet $(RUMUR_FLAGS) --output $@ $<
 
 $(MODEL_BUILD)/%.c: $(MODEL_DIR)/%.m
 	@command -v $(RUMUR) > /dev/null || { echo "rumur not found (apt package rumur)"; exit 1; }

@@ -5,24 +5,29 @@ const
   BEATS: 2;
   LOOKUPS: 2;
   MAX_WAYS: 2;
-  STEAL_WAIT: 4;                  -- cycles a replay waits before it steals a pick
+  STEAL_WAIT: 4;                  -- unstalled cycles a delivery waits before it holds S1
 
 type
-  ray_t: 0..RAYS-1;
-  pick_t: 0..RAYS;                -- RAYS means no pick
-  line_t: 0..LINES-1;
+  ray_t: scalarset(RAYS);
+  line_t: scalarset(LINES);
   reg_t: 0..REGS-1;
   beat_choice_t: 0..REGS;         -- REGS means no beat
   beat_t: 0..BEATS-1;
   way_t: 0..MAX_WAYS-1;
   ways_t: 1..MAX_WAYS;
+  buffer_t: 0..1;
   count_t: 0..RAYS;
+  position_t: 0..RAYS-1;
 
   row_t: array [beat_t] of line_t;
+  column_mask_t: array [beat_t] of boolean;
 
-  ray_state_t: enum { RAY_IDLE, RAY_READY, RAY_PIPE, RAY_WAITING, RAY_PARKED, RAY_DONE, RAY_FAILED };
-  reg_state_t: enum { REG_FREE, REG_FETCH, REG_QUEUED, REG_WALK };
-  s2_kind_t: enum { S2_NONE, S2_HIT, S2_APPEND, S2_PARK };
+  ray_state_t: enum { RAY_IDLE, RAY_PIPE, RAY_WAITING, RAY_PARKED, RAY_DONE, RAY_FAILED };
+  -- TAKEN: the walk or the pending walk holds the register, which still
+  -- matches in the CAM until its first delivery is selected (WALKING).
+  reg_state_t: enum { REG_FREE, REG_FETCH, REG_QUEUED, REG_TAKEN, REG_WALKING };
+  append_kind_t: enum { APPEND_LIST, APPEND_ALLOC, APPEND_OVERFLOW };
+  s2_kind_t: enum { S2_NONE, S2_HIT, S2_REPLAY };
 
   ray_rec: record
     state: ray_state_t;
@@ -33,10 +38,9 @@ type
   miss_rec: record
     state: reg_state_t;
     line: line_t;
-    beats: 0..BEATS;
     faulted: boolean;
-    row: row_t;
-    waiters: array [count_t] of ray_t;   -- head first
+    row: row_t;                   -- fill buffer row
+    waiters: array [position_t] of ray_t;   -- head first
     count: count_t;
   end;
 
@@ -52,20 +56,47 @@ type
     line: line_t;
   end;
 
+  append_rec: record
+    valid: boolean;
+    kind: append_kind_t;
+    ray: ray_t;
+    reg: reg_t;
+  end;
+
   s2_rec: record
     kind: s2_kind_t;
     ray: ray_t;
     line: line_t;
-    way: way_t;
+    way: way_t;                   -- hit way
+    first: boolean;
+    failed: boolean;
+    buffer: buffer_t;
+  end;
+
+  s3_rec: record                  -- first deliveries read their line buffer here
+    valid: boolean;
+    ray: ray_t;
+    buffer: buffer_t;
+  end;
+
+  walk_rec: record
+    valid: boolean;
+    reg: reg_t;
+    line: line_t;
+    first: boolean;
+    failed: boolean;
+    wait: 0..STEAL_WAIT;
+  end;
+
+  pending_rec: record
+    valid: boolean;
     reg: reg_t;
   end;
 
-  replay_rec: record
-    valid: boolean;
-    reg: reg_t;
-    row: row_t;
-    wait: 0..STEAL_WAIT;
-    stolen: boolean;
+  landing_rec: record
+    column: column_mask_t;
+    value: row_t;
+    buffer: buffer_t;
   end;
 
 var
@@ -77,11 +108,17 @@ var
   data: array [way_t] of row_t;
   lru: way_t;
   s1: s1_rec;
+  append: append_rec;
   s2: s2_rec;
-  replay: replay_rec;
-  replay_queue: array [reg_t] of reg_t;
-  queue_count: 0..REGS;
-  overflow: array [ray_t] of ray_t;
+  s3: s3_rec;
+  walk: walk_rec;
+  walk_buffer: buffer_t;
+  walk_way: way_t;
+  pending: pending_rec;
+  issued: column_mask_t;
+  landing: landing_rec;
+  line_buffer: array [buffer_t] of row_t;
+  overflow: array [position_t] of ray_t;
   overflow_count: count_t;
 
 -- HELPERS
@@ -91,9 +128,15 @@ begin
   return w < ways & !isundefined(tag[w]) & tag[w] = l;
 end;
 
-function taking_waiters(m: reg_t): boolean;
+function cam_match(m: reg_t; l: line_t): boolean;
 begin
-  return miss[m].state = REG_FETCH | miss[m].state = REG_QUEUED;
+  return (miss[m].state = REG_FETCH | miss[m].state = REG_QUEUED | miss[m].state = REG_TAKEN) &
+         miss[m].line = l;
+end;
+
+function all_issued(): boolean;
+begin
+  return forall c: beat_t do issued[c] endforall;
 end;
 
 procedure touch(w: way_t);
@@ -103,36 +146,10 @@ begin
   end;
 end;
 
-procedure clear_s1();
-begin
-  s1.valid := false;
-  undefine s1.ray;
-  undefine s1.line;
-end;
-
-procedure clear_s2();
-begin
-  s2.kind := S2_NONE;
-  undefine s2.ray;
-  undefine s2.line;
-  undefine s2.way;
-  undefine s2.reg;
-end;
-
-procedure clear_replay();
-begin
-  replay.valid := false;
-  undefine replay.reg;
-  undefine replay.row;
-  undefine replay.wait;
-  undefine replay.stolen;
-end;
-
 procedure free_register(m: reg_t);
 begin
   miss[m].state := REG_FREE;
   undefine miss[m].line;
-  undefine miss[m].beats;
   undefine miss[m].faulted;
   undefine miss[m].row;
   undefine miss[m].waiters;
@@ -141,6 +158,7 @@ end;
 
 procedure complete(r: ray_t; row: row_t);
 begin
+  assert ray[r].state = RAY_PIPE "completion of a ray that is not in the pipe";
   for b: beat_t do
     assert row[b] = ray[r].line "ray got data of another line";
   end;
@@ -154,304 +172,519 @@ end;
 
 procedure fail(r: ray_t);
 begin
+  assert ray[r].state = RAY_PIPE "failure of a ray that is not in the pipe";
   ray[r].state := RAY_FAILED;
   undefine ray[r].line;
   undefine ray[r].left;
 end;
 
 -- CLOCK
--- One rule firing is one clock edge. The inputs are the scheduler pick, the
--- line a fresh ray asks for, one R beat and whether S3 refuses its hand-off.
+-- One rule firing is one clock edge. The inputs are the scheduler pick and
+-- the line a fresh ray asks for, one R beat with OKAY or an error, whether S2
+-- is refused (no pipe credit or an error hand-off held at S3), and which
+-- complete register the replay start takes when several are queued.
 
-ruleset pick: pick_t; l: line_t; beat: beat_choice_t; bad: boolean; stall: boolean do
-  rule "clock"
-    (pick = RAYS | ray[pick].state = RAY_IDLE | ray[pick].state = RAY_READY) &
-    (pick = RAYS | ray[pick].state = RAY_IDLE | l = 0) &
-    (pick != RAYS | l = 0) &
-    (beat = REGS | burst[beat].active) &
-    (beat != REGS | !bad) &
-    (!stall | pick = RAYS)
+procedure clock(take: boolean; var pick: ray_t; var l: line_t; beat: beat_choice_t; bad: boolean;
+                stall: boolean; choice: reg_t);
+var
+  s2_go: boolean;
+  advance: boolean;
+  install: boolean;
+  victim: way_t;
+  start_valid: boolean;
+  data_busy: boolean;
+  start_walk: boolean;
+  start_pending: boolean;
+  start_take: boolean;
+  deliver_valid: boolean;
+  same_line: boolean;
+  urgent: boolean;
+  hit: boolean;
+  hit_way: way_t;
+  s1_to_s2: boolean;
+  s1_fire: boolean;
+  deliver_take: boolean;
+  s1_load: boolean;
+  cam_hit: boolean;
+  cam_reg: reg_t;
+  free_count: count_t;
+  free_index: reg_t;
+  release_ok: boolean;
+  overflow_take: boolean;
+  pick_fire: boolean;
+  list_append: boolean;
+  append_here: boolean;
+  walk_last: boolean;
+  walk_end: boolean;
+  walk_load: boolean;
+  head: ray_t;
+  fill_row: reg_t;
+  want: column_mask_t;
+  read: column_mask_t;
+  read_buffer: buffer_t;
+  read_value: row_t;
+  beat_column: beat_t;
+  next_s1: s1_rec;
+  next_append: append_rec;
+  next_s2: s2_rec;
+  next_s3: s3_rec;
+  next_walk: walk_rec;
+  next_pending: pending_rec;
+  new_reg: reg_t;
+  released: ray_t;
+begin
+  -- Combinational decisions, all from the state at the start of the cycle
+
+  s2_go := s2.kind != S2_NONE & !stall;
+  advance := s2.kind = S2_NONE | s2_go;
+  install := s2_go & s2.kind = S2_REPLAY & s2.first & !s2.failed;
+  if ways = 1 then
+    victim := 0;
+  elsif isundefined(tag[0]) then
+    victim := 0;
+  elsif isundefined(tag[1]) then
+    victim := 1;
+  else
+    victim := lru;
+  end;
+
+  start_valid := exists m: reg_t do miss[m].state = REG_QUEUED endexists;
+  data_busy := s2.kind = S2_REPLAY & s2.first & !s2.failed & !s2_go;
+  start_walk := !walk.valid & !pending.valid & start_valid & !data_busy;
+  start_pending := walk.valid & !pending.valid & start_valid & !data_busy;
+  if start_pending & walk.first then
+    start_pending := all_issued();
+  end;
+  start_take := start_walk | start_pending;
+
+  deliver_valid := false;
+  same_line := false;
+  if walk.valid then
+    deliver_valid := !walk.first | walk.failed | pending.valid;
+    if !deliver_valid then
+      deliver_valid := all_issued();
+    end;
+    same_line := walk.first & s1.valid;
+    if same_line then
+      same_line := s1.line = walk.line;
+    end;
+  end;
+  urgent := false;
+  if deliver_valid then
+    urgent := walk.wait = STEAL_WAIT | same_line;
+  end;
+
+  -- S1 tags against the install at S2 in this cycle
+  hit := false;
+  undefine hit_way;
+  cam_hit := false;
+  undefine cam_reg;
+  if s1.valid then
+    for w: way_t do
+      if tag_match(w, s1.line) then
+        hit := true;
+        hit_way := w;
+      end;
+    end;
+    if hit & install then
+      if hit_way = victim then
+        hit := false;
+      end;
+    end;
+    if install then
+      if s2.line = s1.line then
+        assert !hit "line hit in the tags while it is being installed";
+        hit := true;
+        hit_way := victim;
+      end;
+    end;
+    for m: reg_t do
+      if cam_match(m, s1.line) then
+        assert !cam_hit "two miss registers match one line";
+        cam_hit := true;
+        cam_reg := m;
+      end;
+    end;
+    assert !(hit & cam_hit) "line seen both in the tags and in a miss register";
+  end;
+  s1_to_s2 := s1.valid & hit;
+
+  s1_fire := advance & s1.valid & !urgent;
+  deliver_take := advance & deliver_valid & (urgent | !s1_to_s2);
+  s1_load := advance & (!s1.valid | !urgent);
+
+  free_count := 0;
+  undefine free_index;
+  for m: reg_t do
+    if miss[m].state = REG_FREE then
+      if free_count = 0 then
+        free_index := m;
+      end;
+      free_count := free_count + 1;
+    end;
+  end;
+  release_ok := free_count > 1 | (free_count != 0 & !s1.valid);
+  overflow_take := s1_load & overflow_count > 0 & release_ok;
+  pick_fire := take & s1_load & !(overflow_count > 0 & free_count > 0);
+
+  -- Walk selection, with the append of this cycle forwarded
+  list_append := append.valid & append.kind != APPEND_OVERFLOW;
+  append_here := false;
+  walk_last := false;
+  undefine head;
+  if walk.valid then
+    append_here := list_append & append.kind = APPEND_LIST & append.reg = walk.reg;
+    if deliver_valid then
+      assert miss[walk.reg].count > 0 | append_here "walk with no waiter";
+      walk_last := miss[walk.reg].count = 1 & !append_here;
+      if miss[walk.reg].count > 0 then
+        head := miss[walk.reg].waiters[0];
+      else
+        head := append.ray;
+      end;
+    end;
+  end;
+  walk_end := deliver_take & walk_last;
+  walk_load := pending.valid & (!walk.valid | walk_end);
+
+  -- Fill buffer row read
+  if start_take then
+    fill_row := choice;
+  elsif pending.valid then
+    fill_row := pending.reg;
+  elsif walk.valid then
+    fill_row := walk.reg;
+  else
+    undefine fill_row;
+  end;
+  for c: beat_t do
+    if start_take then
+      want[c] := true;
+    elsif pending.valid | (walk.valid & walk.first) then
+      want[c] := !issued[c];
+    else
+      want[c] := false;
+    end;
+  end;
+  undefine beat_column;
+  if beat != REGS then
+    beat_column := burst[beat].sent;
+  end;
+  undefine read_value;
+  for c: beat_t do
+    read[c] := want[c];
+    if beat != REGS then
+      if beat_column = c then
+        read[c] := false;
+      end;
+    end;
+    if read[c] then
+      read_value[c] := miss[fill_row].row[c];
+    end;
+  end;
+  if start_take | pending.valid then
+    read_buffer := 1 - walk_buffer;
+  else
+    read_buffer := walk_buffer;
+  end;
+
+  -- Edge: S3 hand-off of a first delivery, before this edge's buffer write
+  if s3.valid then
+    complete(s3.ray, line_buffer[s3.buffer]);
+  end;
+  next_s3.valid := false;
+  undefine next_s3.ray;
+  undefine next_s3.buffer;
+
+  -- Edge: S2, the data RAM read, or the install of a first delivery
+  if s2_go then
+    if s2.kind = S2_HIT then
+      complete(s2.ray, data[s2.way]);
+    elsif s2.failed then
+      fail(s2.ray);
+    elsif s2.first then
+      tag[victim] := s2.line;
+      data[victim] := line_buffer[s2.buffer];
+      touch(victim);
+      walk_way := victim;
+      next_s3.valid := true;
+      next_s3.ray := s2.ray;
+      next_s3.buffer := s2.buffer;
+    else
+      complete(s2.ray, data[walk_way]);
+    end;
+  end;
+  if s1_fire & hit then
+    touch(hit_way);
+  end;
+
+  -- Edge: append stage
+  if append.valid then
+    assert ray[append.ray].state = RAY_PIPE "append of a ray that is not in the pipe";
+    if append.kind = APPEND_OVERFLOW then
+      overflow[overflow_count] := append.ray;
+      overflow_count := overflow_count + 1;
+      ray[append.ray].state := RAY_PARKED;
+    else
+      if miss[append.reg].state = REG_FREE then
+        error "waiter appended to a free miss register";
+      end;
+      if walk.valid & !walk.first & walk.reg = append.reg then
+        error "waiter appended after the first delivery";
+      end;
+      miss[append.reg].waiters[miss[append.reg].count] := append.ray;
+      miss[append.reg].count := miss[append.reg].count + 1;
+      ray[append.ray].state := RAY_WAITING;
+    end;
+  end;
+
+  -- Edge: replay delivery into S2
+  next_s2 := s2;
+  if advance then
+    next_s2.kind := S2_NONE;
+    undefine next_s2.ray;
+    undefine next_s2.line;
+    undefine next_s2.way;
+    undefine next_s2.first;
+    undefine next_s2.failed;
+    undefine next_s2.buffer;
+  end;
+  if deliver_take then
+    assert ray[head].state = RAY_WAITING "replay delivery to a ray that is not waiting";
+    assert miss[walk.reg].waiters[0] = head "replay delivery out of list order";
+    ray[head].state := RAY_PIPE;
+    next_s2.kind := S2_REPLAY;
+    next_s2.ray := head;
+    next_s2.line := walk.line;
+    next_s2.first := walk.first;
+    next_s2.failed := walk.failed;
+    if walk.failed then
+      undefine next_s2.buffer;
+    else
+      next_s2.buffer := walk_buffer;
+    end;
+    for i: position_t do
+      if i + 1 < miss[walk.reg].count then
+        miss[walk.reg].waiters[i] := miss[walk.reg].waiters[i + 1];
+      end;
+    end;
+    miss[walk.reg].count := miss[walk.reg].count - 1;
+    undefine miss[walk.reg].waiters[miss[walk.reg].count];
+    if walk.first then
+      miss[walk.reg].state := REG_WALKING;
+    end;
+    if walk_last then
+      assert !burst[walk.reg].active "register freed while beats of its burst are due";
+      free_register(walk.reg);
+    end;
+  end;
+
+  -- Edge: S1 to S2 or to the append stage, and allocation
+  next_append.valid := false;
+  undefine next_append.kind;
+  undefine next_append.ray;
+  undefine next_append.reg;
+  if s1_fire then
+    if hit then
+      next_s2.kind := S2_HIT;
+      next_s2.ray := s1.ray;
+      next_s2.line := s1.line;
+      next_s2.way := hit_way;
+      undefine next_s2.first;
+      undefine next_s2.failed;
+      undefine next_s2.buffer;
+    else
+      next_append.valid := true;
+      next_append.ray := s1.ray;
+      if cam_hit then
+        next_append.kind := APPEND_LIST;
+        next_append.reg := cam_reg;
+      elsif free_count > 0 then
+        new_reg := free_index;
+        assert !burst[new_reg].active "register reused while beats of its old burst are due";
+        miss[new_reg].state := REG_FETCH;
+        miss[new_reg].line := s1.line;
+        miss[new_reg].faulted := false;
+        undefine miss[new_reg].row;
+        burst[new_reg].active := true;
+        burst[new_reg].line := s1.line;
+        burst[new_reg].sent := 0;
+        next_append.kind := APPEND_ALLOC;
+        next_append.reg := new_reg;
+      else
+        next_append.kind := APPEND_OVERFLOW;
+      end;
+    end;
+  end;
+
+  -- Edge: S1 load, released rays ahead of picks
+  next_s1 := s1;
+  if s1_load then
+    next_s1.valid := false;
+    undefine next_s1.ray;
+    undefine next_s1.line;
+    if overflow_take then
+      released := overflow[0];
+      assert ray[released].state = RAY_PARKED "overflow list holds a ray that is not parked";
+      for i: position_t do
+        if i + 1 < overflow_count then
+          overflow[i] := overflow[i + 1];
+        end;
+      end;
+      overflow_count := overflow_count - 1;
+      undefine overflow[overflow_count];
+      ray[released].state := RAY_PIPE;
+      next_s1.valid := true;
+      next_s1.ray := released;
+      next_s1.line := ray[released].line;
+    elsif pick_fire then
+      ray[pick].line := l;
+      ray[pick].left := ray[pick].left - 1;
+      ray[pick].state := RAY_PIPE;
+      next_s1.valid := true;
+      next_s1.ray := pick;
+      next_s1.line := l;
+    end;
+  end;
+
+  -- Edge: walk, pending walk and their row reads
+  next_walk := walk;
+  next_pending := pending;
+  if start_walk | walk_load then
+    next_walk.valid := true;
+    next_walk.first := true;
+    next_walk.wait := 0;
+    if start_walk then
+      next_walk.reg := choice;
+    else
+      next_walk.reg := pending.reg;
+    end;
+    next_walk.line := miss[next_walk.reg].line;
+    next_walk.failed := miss[next_walk.reg].faulted;
+    walk_buffer := 1 - walk_buffer;
+  elsif deliver_take then
+    next_walk.first := false;
+    next_walk.wait := 0;
+    if walk_last then
+      next_walk.valid := false;
+      undefine next_walk.reg;
+      undefine next_walk.line;
+      undefine next_walk.first;
+      undefine next_walk.failed;
+      undefine next_walk.wait;
+    end;
+  elsif deliver_valid & advance & walk.wait != STEAL_WAIT then
+    next_walk.wait := walk.wait + 1;
+  end;
+  if start_pending then
+    next_pending.valid := true;
+    next_pending.reg := choice;
+  elsif walk_load then
+    next_pending.valid := false;
+    undefine next_pending.reg;
+  end;
+  if start_take then
+    assert miss[choice].state = REG_QUEUED "replay start of a register that is not complete";
+    miss[choice].state := REG_TAKEN;
+  end;
+
+  -- Line buffer write of the columns read in the cycle before
+  for c: beat_t do
+    if !isundefined(landing.column[c]) then
+      if landing.column[c] then
+        line_buffer[landing.buffer][c] := landing.value[c];
+      end;
+    end;
+  end;
+  if exists c: beat_t do read[c] endexists then
+    landing.column := read;
+    landing.value := read_value;
+    landing.buffer := read_buffer;
+  else
+    undefine landing;
+  end;
+  for c: beat_t do
+    if start_take then
+      issued[c] := read[c];
+    elsif !isundefined(issued[c]) then
+      issued[c] := issued[c] | read[c];
+    else
+      issued[c] := read[c];
+    end;
+  end;
+  if !next_pending.valid & !(next_walk.valid & next_walk.first) then
+    undefine issued;
+  end;
+
+  -- Edge: R beat into the fill buffer
+  if beat != REGS then
+    if miss[beat].state != REG_FETCH | miss[beat].line != burst[beat].line then
+      error "R beat for a register that does not expect it";
+    end;
+    miss[beat].row[beat_column] := burst[beat].line;
+    if bad then
+      miss[beat].faulted := true;
+    end;
+    burst[beat].sent := burst[beat].sent + 1;
+    if burst[beat].sent = BEATS then
+      burst[beat].active := false;
+      undefine burst[beat].line;
+      undefine burst[beat].sent;
+      miss[beat].state := REG_QUEUED;
+    end;
+  end;
+
+  s1 := next_s1;
+  append := next_append;
+  s2 := next_s2;
+  s3 := next_s3;
+  walk := next_walk;
+  pending := next_pending;
+end;
+
+function clock_inputs_ok(beat: beat_choice_t; bad: boolean; stall: boolean; choice: reg_t): boolean;
+begin
+  return (beat = REGS | burst[beat].active) &
+         (beat != REGS | !bad) &
+         (!stall | s2.kind != S2_NONE) &
+         (miss[choice].state = REG_QUEUED |
+          (choice = 0 & !exists m: reg_t do miss[m].state = REG_QUEUED endexists));
+end;
+
+ruleset pick: ray_t; l: line_t; beat: beat_choice_t; bad: boolean; stall: boolean; choice: reg_t do
+  rule "clock with a pick"
+    ray[pick].state = RAY_IDLE & ray[pick].left > 0 & clock_inputs_ok(beat, bad, stall, choice)
   ==>
   var
-    install: boolean;
-    install_way: way_t;
-    install_line: line_t;
-    install_row: row_t;
-    first_delivery: boolean;
-    delivered_reg: reg_t;
-    hit: boolean;
-    hit_way: way_t;
-    matched: boolean;
-    match_reg: reg_t;
-    allocated: boolean;
-    head: ray_t;
-    steal: boolean;
-    next_s1: s1_rec;
-    next_s2: s2_rec;
-    released: boolean;
-    register_free: boolean;
-    load_replay: boolean;
-    start: array [reg_t] of miss_rec;    -- miss registers as S1 sees them
+    asked: ray_t;
+    asked_line: line_t;
   begin
-    start := miss;
-    install := false;
-    first_delivery := false;
-    undefine install_way;
-    undefine install_line;
-    undefine install_row;
-    undefine delivered_reg;
-    steal := false;
-    register_free := exists m: reg_t do miss[m].state = REG_FREE endexists;
-    load_replay := !replay.valid & queue_count > 0;
-    next_s1 := s1;
-    next_s2 := s2;
+    asked := pick;
+    asked_line := l;
+    clock(true, asked, asked_line, beat, bad, stall, choice);
+  end;
+end;
 
-    if !stall then
-
-      -- S2 hit: data RAM read
-      if s2.kind = S2_HIT then
-        assert ray[s2.ray].state = RAY_PIPE "S2 hit for a ray that is not in the pipe";
-        complete(s2.ray, data[s2.way]);
-      end;
-
-      -- S2 waiter append
-      if s2.kind = S2_APPEND then
-        if miss[s2.reg].state = REG_FREE then
-          error "waiter appended to a free miss register";
-        end;
-        assert ray[s2.ray].state = RAY_PIPE "append of a ray that is not in the pipe";
-        miss[s2.reg].waiters[miss[s2.reg].count] := s2.ray;
-        miss[s2.reg].count := miss[s2.reg].count + 1;
-        ray[s2.ray].state := RAY_WAITING;
-      end;
-
-      -- S2 replay delivery into a slot that no hit uses
-      if replay.valid & s2.kind != S2_HIT then
-        delivered_reg := replay.reg;
-        assert miss[delivered_reg].count > 0 "replay delivery with no waiter";
-        head := miss[delivered_reg].waiters[0];
-        assert ray[head].state = RAY_WAITING "replay delivery to a ray that is not waiting";
-
-        if miss[delivered_reg].state = REG_QUEUED then
-          first_delivery := true;
-          if !miss[delivered_reg].faulted then
-            if ways = 1 then
-              install_way := 0;
-            elsif isundefined(tag[0]) then
-              install_way := 0;
-            elsif isundefined(tag[1]) then
-              install_way := 1;
-            else
-              install_way := lru;
-            end;
-            install := true;
-            install_line := miss[delivered_reg].line;
-            install_row := replay.row;
-          end;
-          miss[delivered_reg].state := REG_WALK;
-        end;
-
-        if miss[delivered_reg].faulted then
-          fail(head);
-        else
-          complete(head, replay.row);
-        end;
-
-        for i: count_t do
-          if i + 1 < miss[delivered_reg].count then
-            miss[delivered_reg].waiters[i] := miss[delivered_reg].waiters[i + 1];
-          end;
-        end;
-        miss[delivered_reg].count := miss[delivered_reg].count - 1;
-        undefine miss[delivered_reg].waiters[miss[delivered_reg].count];
-
-        -- The append above has already landed, so a ray that met the last
-        -- delivery keeps the register and the replay register alive.
-        if miss[delivered_reg].count = 0 then
-          free_register(delivered_reg);
-          clear_replay();
-        else
-          replay.wait := 0;
-          replay.stolen := false;
-        end;
-      elsif replay.valid then
-        if replay.wait < STEAL_WAIT then
-          replay.wait := replay.wait + 1;
-        end;
-      end;
-
-      -- S1 tag compare and CAM, against the install at S2 this cycle
-      if s1.valid then
-        hit := false;
-        for w: way_t do
-          if tag_match(w, s1.line) then
-            hit := true;
-            hit_way := w;
-          end;
-        end;
-        if hit & install then
-          if hit_way = install_way then
-            hit := false;
-          end;
-        end;
-        if install then
-          if install_line = s1.line then
-            assert !hit "line hit in the tags while it is being installed";
-            hit := true;
-            hit_way := install_way;
-          end;
-        end;
-
-        matched := false;
-        for m: reg_t do
-          if (start[m].state = REG_FETCH | start[m].state = REG_QUEUED) &
-             start[m].line = s1.line &
-             !(first_delivery & delivered_reg = m) then
-            assert !matched "two miss registers match one line";
-            matched := true;
-            match_reg := m;
-          end;
-        end;
-        assert !(hit & matched) "line seen both in the tags and in a miss register";
-
-        next_s2.ray := s1.ray;
-        next_s2.line := s1.line;
-        undefine next_s2.way;
-        undefine next_s2.reg;
-        if hit then
-          next_s2.kind := S2_HIT;
-          next_s2.way := hit_way;
-          touch(hit_way);
-        elsif matched then
-          next_s2.kind := S2_APPEND;
-          next_s2.reg := match_reg;
-        else
-          allocated := false;
-          for m: reg_t do
-            if !allocated & start[m].state = REG_FREE then
-              assert !burst[m].active "register reused while beats of its old burst are due";
-              allocated := true;
-              miss[m].state := REG_FETCH;
-              miss[m].line := s1.line;
-              miss[m].beats := 0;
-              miss[m].faulted := false;
-              burst[m].active := true;
-              burst[m].line := s1.line;
-              burst[m].sent := 0;
-              next_s2.kind := S2_APPEND;
-              next_s2.reg := m;
-            end;
-          end;
-          if !allocated then
-            next_s2.kind := S2_PARK;
-          end;
-        end;
-      else
-        next_s2.kind := S2_NONE;
-        undefine next_s2.ray;
-        undefine next_s2.line;
-        undefine next_s2.way;
-        undefine next_s2.reg;
-      end;
-
-      -- Install lands at the edge
-      if install then
-        tag[install_way] := install_line;
-        data[install_way] := install_row;
-        touch(install_way);
-      end;
-
-      -- S2 overflow park
-      released := false;
-      if overflow_count > 0 & register_free then
-        released := true;
-        ray[overflow[0]].state := RAY_READY;
-        for i: 0..RAYS-2 do
-          if i + 1 < overflow_count then
-            overflow[i] := overflow[i + 1];
-          end;
-        end;
-        overflow_count := overflow_count - 1;
-        undefine overflow[overflow_count];
-      end;
-      if s2.kind = S2_PARK then
-        assert ray[s2.ray].state = RAY_PIPE "park of a ray that is not in the pipe";
-        overflow[overflow_count] := s2.ray;
-        overflow_count := overflow_count + 1;
-        ray[s2.ray].state := RAY_PARKED;
-      end;
-
-      -- S0 pick, unless the replay steals it
-      if replay.valid then
-        if replay.wait = STEAL_WAIT & !replay.stolen then
-          steal := true;
-          replay.stolen := true;
-        end;
-      end;
-      if pick != RAYS & !steal then
-        next_s1.valid := true;
-        next_s1.ray := pick;
-        if ray[pick].state = RAY_IDLE then
-          ray[pick].line := l;
-          ray[pick].left := ray[pick].left - 1;
-        end;
-        next_s1.line := ray[pick].line;
-        ray[pick].state := RAY_PIPE;
-      else
-        next_s1.valid := false;
-        undefine next_s1.ray;
-        undefine next_s1.line;
-      end;
-
-      s1 := next_s1;
-      s2 := next_s2;
-    end;
-
-    -- Replay register load
-    if load_replay then
-      replay.valid := true;
-      replay.reg := replay_queue[0];
-      replay.row := miss[replay_queue[0]].row;
-      replay.wait := 0;
-      replay.stolen := false;
-      for i: 0..REGS-2 do
-        if i + 1 < queue_count then
-          replay_queue[i] := replay_queue[i + 1];
-        end;
-      end;
-      queue_count := queue_count - 1;
-      undefine replay_queue[queue_count];
-    end;
-
-    -- R beat
-    if beat != REGS then
-      if miss[beat].state != REG_FETCH | miss[beat].line != burst[beat].line then
-        error "R beat for a register that does not expect it";
-      end;
-      miss[beat].row[burst[beat].sent] := burst[beat].line;
-      miss[beat].beats := miss[beat].beats + 1;
-      if bad then
-        miss[beat].faulted := true;
-      end;
-      burst[beat].sent := burst[beat].sent + 1;
-      if burst[beat].sent = BEATS then
-        burst[beat].active := false;
-        undefine burst[beat].line;
-        undefine burst[beat].sent;
-        miss[beat].state := REG_QUEUED;
-        replay_queue[queue_count] := beat;
-        queue_count := queue_count + 1;
-      end;
-    end;
+ruleset beat: beat_choice_t; bad: boolean; stall: boolean; choice: reg_t do
+  rule "clock"
+    clock_inputs_ok(beat, bad, stall, choice)
+  ==>
+  var
+    nobody: ray_t;
+    no_line: line_t;
+  begin
+    undefine nobody;
+    undefine no_line;
+    clock(false, nobody, no_line, beat, bad, stall, choice);
   end;
 end;
 
 -- INVALIDATE
 
 rule "invalidate while idle"
-  !s1.valid & s2.kind = S2_NONE & !replay.valid & overflow_count = 0 &
-  forall m: reg_t do miss[m].state = REG_FREE endforall &
-  forall r: ray_t do ray[r].state != RAY_READY endforall
+  !s1.valid & !append.valid & s2.kind = S2_NONE & !s3.valid & !walk.valid & !pending.valid &
+  overflow_count = 0 &
+  forall m: reg_t do miss[m].state = REG_FREE endforall
 ==>
 begin
   undefine tag;
@@ -479,11 +712,36 @@ ruleset w: ways_t do
     undefine tag;
     undefine data;
     lru := 0;
-    clear_s1();
-    clear_s2();
-    clear_replay();
-    undefine replay_queue;
-    queue_count := 0;
+    s1.valid := false;
+    undefine s1.ray;
+    undefine s1.line;
+    append.valid := false;
+    undefine append.kind;
+    undefine append.ray;
+    undefine append.reg;
+    s2.kind := S2_NONE;
+    undefine s2.ray;
+    undefine s2.line;
+    undefine s2.way;
+    undefine s2.first;
+    undefine s2.failed;
+    undefine s2.buffer;
+    s3.valid := false;
+    undefine s3.ray;
+    undefine s3.buffer;
+    walk.valid := false;
+    undefine walk.reg;
+    undefine walk.line;
+    undefine walk.first;
+    undefine walk.failed;
+    undefine walk.wait;
+    walk_buffer := 0;
+    undefine walk_way;
+    pending.valid := false;
+    undefine pending.reg;
+    undefine issued;
+    undefine landing;
+    undefine line_buffer;
     undefine overflow;
     overflow_count := 0;
   end;
@@ -498,63 +756,58 @@ invariant "a line is installed in one way at most"
 
 invariant "one register takes waiters for a line"
   forall a: reg_t do forall b: reg_t do
-    a < b & taking_waiters(a) & taking_waiters(b) -> miss[a].line != miss[b].line
+    a < b & miss[a].state != REG_FREE & miss[b].state != REG_FREE &
+    miss[a].state != REG_WALKING & miss[b].state != REG_WALKING -> miss[a].line != miss[b].line
   endforall endforall;
 
 invariant "a line is installed or pending, never both"
   forall m: reg_t do forall w: way_t do
-    taking_waiters(m) -> !tag_match(w, miss[m].line)
+    (miss[m].state != REG_FREE & miss[m].state != REG_WALKING) -> !tag_match(w, miss[m].line)
   endforall endforall;
 
 invariant "a waiting ray is on exactly one list once"
   forall r: ray_t do
     (ray[r].state = RAY_WAITING) =
-      (exists m: reg_t do exists i: count_t do
+      (exists m: reg_t do exists i: position_t do
          i < miss[m].count & miss[m].waiters[i] = r endexists endexists)
   endforall;
 
 invariant "a ray appears on one waiter list at most once"
-  forall m: reg_t do forall i: count_t do forall j: count_t do
+  forall m: reg_t do forall i: position_t do forall j: position_t do
     i < j & j < miss[m].count -> miss[m].waiters[i] != miss[m].waiters[j]
   endforall endforall endforall;
 
-invariant "a ray in the pipe is at S1 or S2"
+invariant "a ray in the pipe is in exactly one stage"
   forall r: ray_t do
     (ray[r].state = RAY_PIPE) =
-      ((s1.valid & s1.ray = r) | (s2.kind != S2_NONE & s2.ray = r))
+      ((s1.valid & s1.ray = r) | (append.valid & append.ray = r) |
+       (s2.kind != S2_NONE & s2.ray = r) | (s3.valid & s3.ray = r))
   endforall;
 
 invariant "parked rays are exactly the overflow list"
   forall r: ray_t do
     (ray[r].state = RAY_PARKED) =
-      (exists i: ray_t do i < overflow_count & overflow[i] = r endexists)
+      (exists i: position_t do i < overflow_count & overflow[i] = r endexists)
   endforall;
 
 invariant "a burst in flight belongs to a fetching register"
   forall m: reg_t do
-    burst[m].active -> (miss[m].state = REG_FETCH & miss[m].line = burst[m].line)
+    burst[m].active = (miss[m].state = REG_FETCH) &
+    (burst[m].active -> miss[m].line = burst[m].line)
   endforall;
 
-invariant "a walking register is in the replay register"
+invariant "taken registers are exactly the walk and the pending walk"
   forall m: reg_t do
-    miss[m].state = REG_WALK -> (replay.valid & replay.reg = m)
+    (miss[m].state = REG_TAKEN | miss[m].state = REG_WALKING) =
+      ((walk.valid & walk.reg = m) | (pending.valid & pending.reg = m))
   endforall;
 
-invariant "a walking register has a waiter"
+invariant "the pending walk has not started delivering"
+  pending.valid -> (miss[pending.reg].state = REG_TAKEN & !(walk.valid & walk.reg = pending.reg));
+
+invariant "a walking register is the walk"
   forall m: reg_t do
-    miss[m].state = REG_WALK -> miss[m].count > 0
-  endforall;
-
-invariant "a queued register waits for the replay register"
-  forall m: reg_t do
-    miss[m].state = REG_QUEUED ->
-      ((replay.valid & replay.reg = m) |
-       exists i: reg_t do i < queue_count & replay_queue[i] = m endexists)
-  endforall;
-
-invariant "the replay queue holds queued registers only"
-  forall i: reg_t do
-    i < queue_count -> miss[replay_queue[i]].state = REG_QUEUED
+    miss[m].state = REG_WALKING -> (walk.valid & walk.reg = m & !walk.first)
   endforall;
 
 liveness "every ray completes"
