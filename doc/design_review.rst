@@ -147,3 +147,20 @@ that covers it now. A row whose test has not landed says so.
        scaled z values, T and 1/det stay in the extended format until t, u
        and v are rounded.
      - triangle unit test, direction (0, 0, 2^-130) hits at t = 2^120; intake unit test of the shear constants
+   * - The only ready age ray's request waits in the scheduler's spare
+       register while an express push takes the bypass every cycle. With no
+       age ray ready, no starvation turn is claimed and nothing moves the
+       spare to the output, so the ray waits as long as the express run lasts
+       (276 picks at 16 slots, past the age bound).
+     - medium
+     - A front or bypass request goes to the output only when the spare
+       register is empty, so a read is passed by one direct request at most.
+     - test not landed
+   * - The express order's pick rule read as "every 16th pick is a
+       starvation turn to the first ready ray after the pointer": a front
+       request picked direct passes the turn's read, and a turn with no ready
+       age ray or a just-issued candidate picks an express ray.
+     - low
+     - The specification states the order of express rays and the two pick
+       bounds, and the issue rule stays in the scheduler.
+     - test not landed
