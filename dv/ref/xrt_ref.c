@@ -650,6 +650,7 @@ static void pop(xrt_walk_t *w)
 {
   if (w->mode && w->depth == w->boundary) {
     w->mode = 0;
+    w->seg_count = 0;
     if (w->cont_valid) {
       w->cont_valid = 0;
       take(w, w->cont, ROLE_OTHER);
@@ -684,6 +685,27 @@ static void candidate_procedural(xrt_walk_t *w, uint32_t ref)
   w->phase = PH_WAIT;
 }
 
+/* A tree never takes a node line twice between two mode changes, so a
+   second take means a reference back to an ancestor. */
+static void note_segment_line(xrt_walk_t *w, uint32_t line)
+{
+  for (int i = 0; i < w->seg_count; i++)
+    if (w->seg_lines[i] == line) {
+      w->revisits++;
+      return;
+    }
+  if (w->seg_count < 256)
+    w->seg_lines[w->seg_count++] = line;
+}
+
+static void note_planes(xrt_walk_t *w, const float lo[3], const float hi[3])
+{
+  const xrt_consts_t *c = current(w);
+  for (int a = 0; a < 3; a++)
+    if (c->dir[a] == 0.0f && (c->origin[a] == lo[a] || c->origin[a] == hi[a]))
+      w->plane_zero[signbit(c->dir[a]) ? 1 : 0]++;
+}
+
 static void do_node(xrt_walk_t *w)
 {
   float lo[4][3], hi[4][3];
@@ -701,6 +723,7 @@ static void do_node(xrt_walk_t *w)
   for (int i = 0; i < 4; i++) {
     xf_t t_enter;
     w->box_tests++;
+    note_planes(w, lo[i], hi[i]);
     if (!xrt_box_test(current(w), lo[i], hi[i], w->ray.tmin, w->t_best, &t_enter,
                       &w->self_check_errors))
       continue;
@@ -751,12 +774,15 @@ static void do_instance(xrt_walk_t *w, uint32_t ref)
   int result = xrt_inst_transform(m, mask, &w->ray, w->ray.origin, w->ray.dir, &w->object);
   if (result == 2)
     add_event(w, XRT_BAD_MATRIX, inst_id);
+  if (result == 1)
+    w->masked_instances++;
   if (result != 0) {
     pop(w);
     return;
   }
 
   w->mode = 1;
+  w->seg_count = 0;
   w->cont_valid = 0;
   if (w->depth > 0) {
     w->depth--;
@@ -799,6 +825,7 @@ static void do_take(xrt_walk_t *w)
     candidate_procedural(w, ref);
     return;
   case XRT_REF_NODE:
+    note_segment_line(w, ref & 0x3FFFFFFF);
     if (visit(w, XRT_VISIT_BOX, ref & 0x3FFFFFFF, 0))
       do_node(w);
     return;
@@ -840,6 +867,11 @@ static void do_leaf_line(xrt_walk_t *w)
       }
       uint32_t prim_id = rd32(&tri[36]);
       uint32_t geom = rd32(&tri[40]);
+      for (int f = 0; f < 4; f++)
+        if (inst_flags & (1u << f))
+          w->inst_flag_tests[f]++;
+      if ((inst_flags & 3) == 3)
+        w->inst_flag_tests[4]++;
       xrt_tri_result_t r;
       if (!xrt_tri_test(c, v0, v1, v2, geom, w->ray.flags, inst_flags, w->ray.tmin,
                         w->t_best, w->has_hit, &r))

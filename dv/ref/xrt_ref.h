@@ -190,6 +190,14 @@ typedef struct {
   int max_depth;
   int self_check_errors;
 
+  /* cover counts */
+  uint32_t plane_zero[2];       /* zero direction component (+0, -0) with the origin on a bound */
+  uint32_t revisits;            /* node line taken twice within one TLAS or BLAS segment */
+  uint32_t inst_flag_tests[5];  /* triangle tests under each instance flag, [4] both force flags */
+  uint32_t masked_instances;
+  uint32_t seg_lines[256];
+  int seg_count;
+
   xrt_visit_fn on_visit;
   void *visit_context;
 } xrt_walk_t;

@@ -196,8 +196,8 @@ static void run_case(const char *path)
   for (int code = 0; code < 16; code++)
     if (stats.status[code])
       printf(" %s=%ld", xrt_status_name(code), stats.status[code]);
-  printf(" | cands %ld visits %ld brute %ld depth %d", stats.candidates, stats.visits,
-         stats.brute_checked, stats.max_depth);
+  printf(" | cands %ld visits %ld brute %ld depth %d spilling %ld", stats.candidates,
+         stats.visits, stats.brute_checked, stats.max_depth, stats.spilling);
   printf("%s\n", errors ? "  SELF-CHECK ERRORS" : "");
   if (errors) {
     fprintf(stderr, "FAIL: %s: %d self-check errors\n", path, errors);

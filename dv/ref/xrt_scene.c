@@ -1232,6 +1232,8 @@ int xrt_check_rays(const xrt_env_t *env, const xrt_scene_t *scene, const xrt_ray
     stats->visits += w->visit_count[0] + w->visit_count[1] + w->visit_count[2];
     if (w->max_depth > stats->max_depth)
       stats->max_depth = w->max_depth;
+    if (w->max_depth > XRT_STACK_RING)
+      stats->spilling++;
     if (w->self_check_errors) {
       fprintf(stderr, "ray %d: %d box self-check errors\n", i, w->self_check_errors);
       errors++;

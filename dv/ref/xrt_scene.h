@@ -76,6 +76,7 @@ typedef struct {
   long candidates;
   long visits;
   long brute_checked;
+  long spilling;  /* rays whose stack outgrew the on-chip ring */
   int max_depth;
 } xrt_stats_t;
 
