@@ -94,11 +94,11 @@ synth:
 # against the goals, the exclusion list and the test plan's cover points.
 COV_BUILD := $(BUILD)/cov
 coverage:
-	rm -rf $(COV_BUILD)/dat
+	rm -rf $(COV_BUILD)/dat $(COV_BUILD)/tb/*.dat
 	mkdir -p $(COV_BUILD)/dat
 	@status=0; \
 	XRT_COV_DIR=$(abspath $(COV_BUILD)/dat) $(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COV_BUILD) || status=1; \
-	python3 dv/coverage/coverage.py --dir $(COV_BUILD)/dat --exclude dv/coverage/exclusions.txt \
+	python3 dv/coverage/coverage.py --dir $(COV_BUILD)/dat --dir $(COV_BUILD)/tb --exclude dv/coverage/exclusions.txt \
 	  --plan doc/test_plan.rst || status=1; \
 	exit $$status
 

@@ -8,7 +8,7 @@ import sys
 
 FIELD = re.compile("\x01([^\x02]*)\x02([^\x01']*)")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-PLAN_NAME = re.compile(r"``((?:cov|cg)_[A-Za-z0-9_.\[\]]+)``")
+PLAN_NAME = re.compile(r"``((?:c|cg|cov)_[A-Za-z0-9_.\[\]]+)``")
 
 
 def read_points(paths):
@@ -48,13 +48,13 @@ def read_exclusions(path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--dir", required=True, help="folder of coverage data files")
+    parser.add_argument("--dir", action="append", required=True, help="folder of coverage data files")
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--plan", required=True)
     parser.add_argument("--goal", type=float, default=90.0)
     args = parser.parse_args()
 
-    files = sorted(glob.glob(f"{args.dir}/*.dat"))
+    files = sorted(path for folder in args.dir for path in glob.glob(f"{folder}/*.dat"))
     if not files:
         sys.exit("coverage: no coverage data files, did the tests run with COVERAGE=1?")
     points = read_points(files)
