@@ -339,33 +339,54 @@ module xrt_return
 
   // RESUME CHECK
 
+  // A resume is judged against the slot's state in the cycle it is accepted,
+  // because it can wait in the skid buffer while its candidate is accepted,
+  // and a command sent before that must be dropped. The check stage then
+  // only drops a second command for one candidate.
+  typedef struct packed {
+    resume_t resume;
+    logic    quoted;  // slot waiting or accepting its candidate, sequence matches
+  } resume_entry_t;
+
   logic resume_in_ready;
   logic check_valid;
   logic check_ready;
+  resume_entry_t resume_in;
+  resume_entry_t check_entry;
   resume_t check;
+  index_t resume_index;
   index_t check_index;
+  logic resume_waiting;
   logic check_good;
   logic bad_go;
   logic cmd_in_ready;
   resume_cmd_t cmd_in;
 
   assign resume_ready = resume_in_ready;
+  assign resume_index = slot_index(resume.handle.slot);
+  assign resume_waiting = waiting_q[resume_index]
+      || (accept && resp_from_slot_q && resp_q.kind == RESP_CANDIDATE
+          && resp_q.handle.slot == resume.handle.slot);
+  assign resume_in.resume = resume;
+  assign resume_in.quoted = int'(resume.handle.slot) < NUM_SLOTS && resume_waiting
+      && seq_q[resume_index] == resume.handle.seq;
 
   xrt_skid #(
-      .T(resume_t)
+      .T(resume_entry_t)
   ) u_resume_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (resume_valid),
       .in_ready (resume_in_ready),
-      .in_data  (resume),
+      .in_data  (resume_in),
       .out_valid(check_valid),
       .out_ready(check_ready),
-      .out_data (check)
+      .out_data (check_entry)
   );
 
+  assign check = check_entry.resume;
   assign check_index = slot_index(check.handle.slot);
-  assign check_good = int'(check.handle.slot) < NUM_SLOTS && waiting_q[check_index]
+  assign check_good = check_entry.quoted && waiting_q[check_index]
       && seq_q[check_index] == check.handle.seq;
 
   // Command 3 is not defined and acts as ignore.
