@@ -99,6 +99,10 @@ module tb_fp_wsub;
     apply(ref_fp_exact(32'h0000_0003, 32'h3F00_0000), ref_fp_exact(32'h0000_0000, 32'h3F80_0000));
     apply(ref_fp_exact(32'h1F80_0000, 32'h1F80_0000), ref_fp_exact(32'h0000_0001, 32'h3F80_0000));
 
+    // far subtraction that loses its leading bit with bits below the low
+    // rounding position, ending on a subnormal FP32 tie
+    apply(64'h076D_C000_0000_0001, 64'h0774_8010_0000_0000);
+
     for (int i = 0; i < RANDOM_VECTORS; i++) begin
       gen_wsub_pair(p_value, q_value);
       apply(p_value, q_value);
