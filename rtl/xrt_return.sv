@@ -580,4 +580,76 @@ module xrt_return
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
+`ifndef SYNTHESIS
+  // DELIVERY CHECKS
+  // Each accepted ray gets one response, and a resume acts only when it
+  // quoted the waiting handle at the port, not later at the check stage.
+  /* verilator lint_off SYNCASYNCNET */
+
+  slot_vec_t owed_q;  // message stored, response not yet accepted
+  slot_vec_t quoted_q;  // resume quoted the waiting handle when it was accepted
+  logic [RETIRE_COUNT_W:0] retire_owed_q;
+  logic resume_take;
+  index_t resume_index;
+  index_t answer_index;
+  index_t message_index;
+  logic candidate_accept;
+  logic resume_quotes;
+  logic retire_push;
+  logic retire_answer;
+
+  assign resume_take = resume_valid && resume_ready;
+  assign resume_index = slot_index(resume.handle.slot);
+  assign answer_index = slot_index(resp_q.handle.slot);
+  assign message_index = slot_index(done.slot);
+  assign candidate_accept = accept && resp_from_slot_q && resp_q.kind == RESP_CANDIDATE;
+  assign resume_quotes = resume_take && int'(resume.handle.slot) < NUM_SLOTS
+      && resume.handle.seq == seq_q[resume_index] && !quoted_q[resume_index]
+      && !(cmd_taken && check_index == resume_index) && (waiting_q[resume_index]
+      || (candidate_accept && answer_index == resume_index));
+  assign retire_push = retire_valid && retire_ready;
+  assign retire_answer = accept && !resp_from_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+      quoted_q <= '0;
+      retire_owed_q <= '0;
+    end else begin
+      if (accept && resp_from_slot_q) begin
+        owed_q[answer_index] <= 1'b0;
+      end
+      if (done_valid) begin
+        owed_q[message_index] <= 1'b1;
+      end
+      if (cmd_taken) begin
+        quoted_q[check_index] <= 1'b0;
+      end
+      if (resume_quotes) begin
+        quoted_q[resume_index] <= 1'b1;
+      end
+      retire_owed_q <= retire_owed_q + (RETIRE_COUNT_W + 1)'(retire_push)
+          - (RETIRE_COUNT_W + 1)'(retire_answer);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> int'(done.slot) < NUM_SLOTS && !owed_q[message_index])
+  else $error("message for a slot whose response is still owed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && resp_from_slot_q |-> owed_q[answer_index])
+  else $error("response of a slot without a message");
+
+  assert property (@(posedge clk) disable iff (!rst_n) retire_answer |-> retire_owed_q != '0)
+  else $error("response of a retired ray that was never pushed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(retire_owed_q) <= RETIRE_DEPTH + 1)
+  else $error("more retired rays owed than the FIFO and the port hold");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_taken |-> quoted_q[check_index])
+  else $error("resume acted on without quoting the waiting handle when accepted");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule
