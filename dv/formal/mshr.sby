@@ -1,0 +1,29 @@
+[tasks]
+order
+progress
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+order: read_slang -D SYNTHESIS xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1p.sv xrt_fetch_mshr.sv xrt_fv_mshr.sv --top xrt_fv_mshr
+progress: read_slang -D SYNTHESIS -D FV_PROGRESS xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1p.sv xrt_fetch_mshr.sv xrt_fv_mshr.sv --top xrt_fv_mshr
+prep -top xrt_fv_mshr
+flatten
+memory_map
+setundef -zero -init
+opt -full
+opt_dff -sat
+opt -full
+opt_dff -sat
+opt -full
+
+[files]
+../../rtl/xrt_fp_pkg.sv
+../../rtl/xrt_pkg.sv
+../../rtl/xrt_ram_1p.sv
+../../rtl/xrt_fetch_mshr.sv
+xrt_fv_mshr.sv

@@ -1,0 +1,51 @@
+#!/usr/bin/env bash
+# Runs every proof task below with SymbiYosys and fails unless each one is
+# proved. A counterexample, an undecided proof, a tool error or a time-out
+# counts as a failure.
+set -uo pipefail
+cd "$(dirname "$0")"
+build=$(realpath -m "../../${BUILD:-build}/formal")
+jobs=${FORMAL_JOBS:-4}
+limit=${FORMAL_TIMEOUT:-600}
+mkdir -p "$build"
+
+# harness task
+tasks="
+return responses
+return progress
+return resume
+return resume_stale
+sched order
+sched progress
+mshr order
+mshr progress
+"
+
+run_task() {
+  local harness=$1 task=$2 name=$1_$2 start rc status
+  start=$(date +%s)
+  timeout "$limit" sby -f -d "$build/$name" "$harness.sby" "$task" > "$build/$name.log" 2>&1
+  rc=$?
+  if [ $rc -eq 124 ]; then
+    status=TIMEOUT
+  elif grep -q "DONE (PASS, rc=0)" "$build/$name.log" && [ $rc -eq 0 ]; then
+    status=PASS
+  elif grep -q "DONE (FAIL" "$build/$name.log"; then
+    status=FAIL
+  elif grep -q "DONE (UNKNOWN" "$build/$name.log"; then
+    status=UNKNOWN
+  else
+    status=ERROR
+  fi
+  printf '%-8s %-14s %-8s %4ss\n' "$harness" "$task" "$status" "$(($(date +%s) - start))"
+}
+export -f run_task
+export build limit
+
+command -v sby > /dev/null || { echo "sby not found"; exit 1; }
+results=$(printf '%s\n' "$tasks" | grep . | xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _)
+printf '%s\n' "$results" | sort
+passed=$(grep -c " PASS " <<< "$results")
+total=$(printf '%s\n' "$tasks" | grep -c .)
+echo "$passed passed, $((total - passed)) failed"
+[ "$passed" -eq "$total" ]

@@ -1,0 +1,178 @@
+// Proof harness of the scheduler with a shadow of each slot's visits.
+module xrt_fv_sched
+  import xrt_pkg::*;
+#(
+    parameter  int NUM_SLOTS = 2,
+    localparam int INDEX_W   = $clog2(NUM_SLOTS)
+) (
+    input logic               clk,
+    input logic               push_valid,
+    input logic [INDEX_W-1:0] push_index,
+    input logic [2:0] push_line,   // line number, the rest of the request is fixed
+    input logic       push_express,
+    input logic       push_first,
+    input logic       free_valid,
+    input logic [INDEX_W-1:0] free_index,
+    input logic       pick_ready
+);
+
+  localparam xrt_cfg_t CFG = '{
+      num_slots: NUM_SLOTS,
+      num_mshr: 4,
+      cache_sets: 4,
+      cache_ways: 4,
+      ring_depth: 16,
+      stack_limit: 256,
+      express_depth: 2,
+      starve_period: 4,
+      epoch_rays: 2,
+      errlog_depth: 8,
+      box_fifo_depth: 32,
+      tri_fifo_depth: 64,
+      xform_fifo_depth: 48
+  };
+  localparam int COUNT_W = 7;
+
+  // Starvation rule scaled to this configuration: every slot in turn, each
+  // turn a starvation period of picks, plus the picks already in the pipeline
+  localparam int PICK_LIMIT = 4 * NUM_SLOTS + 24;
+
+  // Cycles from push to pick when the fetch unit never stalls
+  localparam int CYCLE_LIMIT = PICK_LIMIT + 8;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE,    // no ray, a first push may come
+    SLOT_LIVE,    // ray between visits
+    SLOT_QUEUED   // pushed, not yet picked
+  } slot_state_e;
+
+  // RESET
+
+  logic rst_n;
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  assign rst_n = started;
+
+  // UNIT
+
+  sched_push_t push;
+  logic        pick_valid;
+  fetch_req_t  pick;
+
+  always_comb begin
+    push = '0;
+    push.req.slot = slot_t'(push_index);
+    push.req.line = line_t'(push_line);
+    push.req.kind = FETCH_NODE;
+    push.express = push_express;
+    push.first = push_first;
+  end
+
+  xrt_sched #(
+      .CFG(CFG)
+  ) u_sched (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push      (push),
+      .free_valid(free_valid),
+      .free_slot (slot_t'(free_index)),
+      .pick_valid(pick_valid),
+      .pick_ready(pick_ready),
+      .pick      (pick)
+  );
+
+  // SLOT SHADOW
+
+  logic                     pop;
+  logic [      INDEX_W-1:0] pick_index;
+  slot_state_e [NUM_SLOTS-1:0] state_h;
+  logic [NUM_SLOTS-1:0][2:0] line_h;
+  logic [      COUNT_W-1:0] picks_h [NUM_SLOTS];  // picks of other slots while queued
+  logic [      COUNT_W-1:0] cycles_h[NUM_SLOTS];
+
+  assign pop = pick_valid && pick_ready;
+  assign pick_index = pick.slot[INDEX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        state_h[s] <= SLOT_FREE;
+        line_h[s] <= '0;
+        picks_h[s] <= '0;
+        cycles_h[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (pop && pick_index == INDEX_W'(s)) begin
+          state_h[s] <= SLOT_LIVE;
+        end
+        if (push_valid && push_index == INDEX_W'(s)) begin
+          state_h[s] <= SLOT_QUEUED;
+          line_h[s]  <= push_line;
+        end
+        if (free_valid && free_index == INDEX_W'(s)) begin
+          state_h[s] <= SLOT_FREE;
+        end
+
+        if (state_h[s] != SLOT_QUEUED) begin
+          picks_h[s]  <= '0;
+          cycles_h[s] <= '0;
+        end else begin
+          if (pop && picks_h[s] != '1) begin
+            picks_h[s] <= picks_h[s] + COUNT_W'(1);
+          end
+          if (cycles_h[s] != '1) begin
+            cycles_h[s] <= cycles_h[s] + COUNT_W'(1);
+          end
+        end
+      end
+    end
+  end
+
+  // ENVIRONMENT
+
+  // A slot is pushed only between visits, first when its ray is new, and
+  // freed only between visits, never in the cycle it is pushed.
+  logic env_push_ok;
+  logic env_free_ok;
+
+  assign env_push_ok = !push_valid || (push_first ? state_h[push_index] == SLOT_FREE :
+      state_h[push_index] == SLOT_LIVE);
+  assign env_free_ok = !free_valid || (state_h[free_index] == SLOT_LIVE
+      && !(push_valid && push_index == free_index));
+
+  assume property (@(posedge clk) env_push_ok);
+  assume property (@(posedge clk) env_free_ok);
+
+`ifdef FV_PROGRESS
+  assume property (@(posedge clk) pick_ready);
+`endif
+
+  // PROPERTIES
+
+  // Every pick is of a queued slot and carries its request
+  logic pick_ok;
+  assign pick_ok = !rst_n || !pop || (state_h[pick_index] == SLOT_QUEUED
+      && pick.line == line_t'(line_h[pick_index]) && pick.kind == FETCH_NODE);
+  assert property (@(posedge clk) pick_ok);
+
+  // A queued slot is picked within the starvation bound
+  logic bound_ok;
+  always_comb begin
+    bound_ok = 1'b1;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      bound_ok = bound_ok && 32'(picks_h[s]) <= PICK_LIMIT;
+`ifdef FV_PROGRESS
+      bound_ok = bound_ok && 32'(cycles_h[s]) <= CYCLE_LIMIT;
+`endif
+    end
+    bound_ok = bound_ok || !rst_n;
+  end
+  assert property (@(posedge clk) bound_ok);
+
+endmodule
