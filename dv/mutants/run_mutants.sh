@@ -63,15 +63,25 @@ printf '%s\n' "$results" | sort
 
 killed=$(grep -c " KILLED " <<< "$results")
 waived_count=0
+equivalent=0
 bad=0
 while read -r id status rest; do
   case $status in
     KILLED) ;;
     SURVIVED)
-      if [ -f "$waived" ] && grep -q "^$id	" "$waived"; then waived_count=$((waived_count + 1)); else bad=$((bad + 1)); fi ;;
+      # A survivor whose waiver claims equivalence counts only when eqy proves
+      # it in this run.
+      reason=$([ -f "$waived" ] && awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waived")
+      if [[ $reason == "proved equivalent by eqy"* ]]; then
+        if dv/mutants/prove_equivalent.sh "$id"; then equivalent=$((equivalent + 1)); else bad=$((bad + 1)); fi
+      elif [ -n "$reason" ]; then
+        waived_count=$((waived_count + 1))
+      else
+        bad=$((bad + 1))
+      fi ;;
     *) bad=$((bad + 1)) ;;
   esac
 done <<< "$results"
 [ "$waived_count" -le 2 ] || { echo "more than two waived mutants"; bad=$((bad + 1)); }
-echo "mutants: $killed killed, $waived_count waived, $bad not killed"
+echo "mutants: $killed killed, $equivalent proved equivalent, $waived_count waived, $bad not killed"
 [ "$bad" -eq 0 ]
