@@ -1,4 +1,4 @@
-// Round-robin arbiter, the pointer moves past a grant when it is used.
+// Round-robin arbiter, the priority moves past a grant when it is used.
 module xrt_rr_arb #(
     parameter int N = 4,
     localparam int INDEX_W = (N > 1) ? $clog2(N) : 1
@@ -11,32 +11,42 @@ module xrt_rr_arb #(
     output logic [INDEX_W-1:0] grant_index
 );
 
-  logic [INDEX_W-1:0] pointer;  // highest priority requester
-  logic [N-1:0] upper_req;
-  logic found_upper;
+  logic [N-1:0] mask;  // requesters at or above the priority pointer
+  logic [N-1:0] masked_req;
+  logic [N-1:0] candidates;
   logic found_any;
+
+  // Bit i is set when x has a set bit below i. The prefix OR is written in
+  // log2(N) levels because the wide arbiters (256 slots) cannot afford a
+  // chain through every requester.
+  function automatic logic [N-1:0] set_below(logic [N-1:0] x);
+    logic [N-1:0] below;
+    below = x << 1;
+    for (int step = 1; step < N; step *= 2) begin
+      below = below | (below << step);
+    end
+    return below;
+  endfunction
 
   // first request at or after the pointer, else the first request overall
   always_comb begin
-    for (int i = 0; i < N; i++) begin
-      upper_req[i] = req[i] && (i >= 32'(pointer));
-    end
-    found_upper = upper_req != '0;
-    found_any   = req != '0;
+    masked_req = req & mask;
+    found_any = req != '0;
+    candidates = (masked_req != '0) ? masked_req : req;
+    grant = candidates & ~set_below(candidates);
     grant_index = '0;
-    for (int i = N - 1; i >= 0; i--) begin
-      if (found_upper ? upper_req[i] : req[i]) begin
-        grant_index = INDEX_W'(i);
-      end
+    for (int i = 0; i < N; i++) begin
+      grant_index = grant_index | (grant[i] ? INDEX_W'(i) : '0);
     end
-    grant = found_any ? (N'(1) << grant_index) : '0;
   end
 
+  // The pointer moves past the grant. After the last requester the mask is
+  // empty, which picks from all requests as a pointer of zero would.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pointer <= '0;
+      mask <= '1;
     end else if (advance && found_any) begin
-      pointer <= (32'(grant_index) == N - 1) ? '0 : grant_index + INDEX_W'(1);
+      mask <= set_below(grant);
     end
   end
 
@@ -49,7 +59,7 @@ module xrt_rr_arb #(
   assert property (@(posedge clk) disable iff (!rst_n) (grant & ~req) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) (req != '0) |-> (grant != '0));
   assert property (@(posedge clk) disable iff (!rst_n) advance |-> (req != '0));
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(pointer) < N);
+  assert property (@(posedge clk) disable iff (!rst_n) ((mask << 1) & ~mask) == '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -1,7 +1,7 @@
 // Round-robin arbiter tests for several widths.
 module tb_arb;
 
-  localparam int HARNESSES = 5;
+  localparam int HARNESSES = 6;
 
   logic clk;
   logic [HARNESSES-1:0] done;
@@ -57,6 +57,15 @@ module tb_arb;
       .done(done[4]),
       .passed(passed[4]),
       .failed(failed[4])
+  );
+  arb_harness #(
+      .N(256),
+      .SEED(46)
+  ) u_arb_256 (
+      .clk(clk),
+      .done(done[5]),
+      .passed(passed[5]),
+      .failed(failed[5])
   );
 
   initial begin
