@@ -98,30 +98,43 @@ module xrt_tri_tester
 
   // SHEAR
 
-  fp32_t shear_x_rel;
-  fp32_t shear_y_rel;
+  fp32_t shear_x_early;
+  fp32_t shear_y_early;
+
+  // One copy of each shear constant for every vertex multiplier. A single
+  // register would drive the partial products of three multipliers, and that
+  // fan-out alone costs a third of the first multiply stage in the full design.
+  (* dont_touch = "true" *) fp32_t [NUM_VERTICES-1:0] shear_x_rel;
+  (* dont_touch = "true" *) fp32_t [NUM_VERTICES-1:0] shear_y_rel;
   plane_set_t shear_product;
   plane_set_t rel_plane;
   plane_set_t rel_plane_late;
   fp_exact_t [NUM_VERTICES-1:0][1:0] unused_shear_exact;
 
   xrt_tri_delay #(
-      .DEPTH (FP_ADD_LAT),
+      .DEPTH (FP_ADD_LAT - 1),
       .data_t(fp32_t)
   ) u_shear_x_delay (
       .clk     (clk),
       .in_data (perm_shear_x),
-      .out_data(shear_x_rel)
+      .out_data(shear_x_early)
   );
 
   xrt_tri_delay #(
-      .DEPTH (FP_ADD_LAT),
+      .DEPTH (FP_ADD_LAT - 1),
       .data_t(fp32_t)
   ) u_shear_y_delay (
       .clk     (clk),
       .in_data (perm_shear_y),
-      .out_data(shear_y_rel)
+      .out_data(shear_y_early)
   );
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_VERTICES; i++) begin
+      shear_x_rel[i] <= shear_x_early;
+      shear_y_rel[i] <= shear_y_early;
+    end
+  end
 
   for (genvar i = 0; i < NUM_VERTICES; i++) begin : g_shear
     assign rel_plane[i][AXIS_X] = rel[i][AXIS_X];
@@ -129,7 +142,7 @@ module xrt_tri_tester
 
     xrt_fp_mul u_shear_x (
         .clk  (clk),
-        .a    (shear_x_rel),
+        .a    (shear_x_rel[i]),
         .b    (rel[i][AXIS_Z]),
         .y    (shear_product[i][AXIS_X]),
         .exact(unused_shear_exact[i][AXIS_X])
@@ -137,7 +150,7 @@ module xrt_tri_tester
 
     xrt_fp_mul u_shear_y (
         .clk  (clk),
-        .a    (shear_y_rel),
+        .a    (shear_y_rel[i]),
         .b    (rel[i][AXIS_Z]),
         .y    (shear_product[i][AXIS_Y]),
         .exact(unused_shear_exact[i][AXIS_Y])
