@@ -68,7 +68,7 @@ report_cell_usage -flat
 puts "### worst path"
 report_checks -path_count 1 -as_given
 puts "### estimate"
-report_estimate
+report_estimate -path_count 4
 puts "### worst paths"
 report_checks -path_count 400 -as_given
 
