@@ -98,6 +98,10 @@ module tb_fp_wsub;
     apply(ref_fp_exact(32'h0080_0000, 32'h3F80_0000), ref_fp_exact(32'h0080_0001, 32'h3F80_0000));
     apply(ref_fp_exact(32'h0000_0003, 32'h3F00_0000), ref_fp_exact(32'h0000_0000, 32'h3F80_0000));
     apply(ref_fp_exact(32'h1F80_0000, 32'h1F80_0000), ref_fp_exact(32'h0000_0001, 32'h3F80_0000));
+    // Far addition whose binary64 sum is a tie at the double lsb and, once
+    // rounded to even, exactly an FP32 tie that rounds down. Rounding the
+    // double up instead would make the FP32 result round up.
+    apply(ref_fp_exact(32'h3FFE_72D1, 32'h3FFF_E2AA), ref_fp_exact(32'h3D07_6CE3, 32'hBFF7_330B));
 
     for (int i = 0; i < RANDOM_VECTORS; i++) begin
       gen_wsub_pair(p_value, q_value);
