@@ -21,6 +21,7 @@ module xrt_xform
   localparam int CHECK_LAT = 2 * FP_MUL_LAT + 3 * FP_ADD_LAT + 1;
   localparam int XFORM_LAT = DIR_LAT + FP_RCP_LAT + 1 + XF_MUL_LAT + 1;
   localparam int LAST = XFORM_LAT - 1;  // cycle of the output stage logic
+  localparam int PIPE_LAT = XFORM_LAT + 1;  // with the input register
 
   localparam int SIDE_DELAY = LAST;
   localparam int CHECK_DELAY = LAST - CHECK_LAT;
@@ -85,6 +86,25 @@ module xrt_xform
     return fp_is_nan(value) || fp_is_inf(value);
   endfunction
 
+  // INPUT REGISTER
+  // The record and ray come from the fetch unit's hand-off register and are
+  // registered again, so that no path runs from another unit into the first
+  // multiply stage, whose operands fan out to several multipliers.
+  logic in_valid_q;
+  xform_in_t in_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_q <= in_data;
+  end
+
   // VALID PIPE
   logic [XFORM_LAT-1:0] valid_pipe;
 
@@ -92,7 +112,7 @@ module xrt_xform
     if (!rst_n) begin
       valid_pipe <= '0;
     end else begin
-      valid_pipe <= {valid_pipe[XFORM_LAT-2:0], in_valid};
+      valid_pipe <= {valid_pipe[XFORM_LAT-2:0], in_valid_q};
     end
   end
 
@@ -101,15 +121,15 @@ module xrt_xform
   side_t [SIDE_DELAY-1:0] side_pipe;
 
   always_comb begin
-    in_side.slot = in_data.slot;
-    in_side.inst_id = in_data.inst_id;
-    in_side.blas_root = in_data.inst.blas_root;
-    in_side.user_id = in_data.inst.user_id;
-    in_side.inst_flags = in_data.inst.flags;
-    in_side.masked = (in_data.inst.mask & in_data.mask) == '0;
-    in_side.tmin = in_data.tmin;
-    in_side.flags = in_data.flags;
-    in_side.mask = in_data.mask;
+    in_side.slot = in_q.slot;
+    in_side.inst_id = in_q.inst_id;
+    in_side.blas_root = in_q.inst.blas_root;
+    in_side.user_id = in_q.inst.user_id;
+    in_side.inst_flags = in_q.inst.flags;
+    in_side.masked = (in_q.inst.mask & in_q.mask) == '0;
+    in_side.tmin = in_q.tmin;
+    in_side.flags = in_q.flags;
+    in_side.mask = in_q.mask;
   end
 
   always_ff @(posedge clk) begin
@@ -122,7 +142,7 @@ module xrt_xform
 
   xrt_xform_check u_check (
       .clk      (clk),
-      .matrix   (in_data.inst.matrix),
+      .matrix   (in_q.inst.matrix),
       .matrix_ok(matrix_ok)
   );
 
@@ -138,9 +158,9 @@ module xrt_xform
 
   xrt_xform_apply u_apply (
       .clk          (clk),
-      .matrix       (in_data.inst.matrix),
-      .origin       (in_data.origin),
-      .dir          (in_data.dir),
+      .matrix       (in_q.inst.matrix),
+      .origin       (in_q.origin),
+      .dir          (in_q.dir),
       .object_dir   (object_dir),
       .object_origin(object_origin)
   );
@@ -278,8 +298,8 @@ module xrt_xform
   // ASSERTIONS
   // The disable condition reads rst_n as data, which is harmless in checks.
   /* verilator lint_off SYNCASYNCNET */
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##XFORM_LAT out_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |-> ##XFORM_LAT !out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##PIPE_LAT out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |-> ##PIPE_LAT !out_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       obj_wr_valid |-> out_valid && out_data.result == XF_ENTER && obj_wr.slot == out_data.slot);
   assert property (@(posedge clk) disable iff (!rst_n)
