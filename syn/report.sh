@@ -9,10 +9,16 @@ log=${1:?usage: syn/report.sh LOG}
 awk '
   function fail(message) { print "report: " message > "/dev/stderr"; failed = 1 }
 
-  # Unit of a cell or pin name, by its first level of hierarchy
+  # Unit of a pin by its first level of hierarchy: a kept unit, or the
+  # prefix of a flattened name. Made-up cell names of a flat netlist and the
+  # logic of the top have none.
   function unit_of(name,    head) {
     if (name !~ /\//) return "port"
-    head = name; sub(/\/.*/, "", head); sub(/^u_/, "", head)
+    head = name; sub(/\/[^\/]*$/, "", head)
+    if (head ~ /\//) sub(/\/.*/, "", head)
+    else sub(/\..*/, "", head)
+    if (head !~ /^u_/) return "top"
+    sub(/^u_/, "", head)
     return head
   }
 
@@ -96,7 +102,7 @@ awk '
   }
   section == "worst paths" && /^ +[0-9.-]+ +[0-9.-]+ [v^] / {
     pin = $7; unit = unit_of(pin)
-    if (unit != last_unit) { list_units = list_units (list_units ? " " : "") unit; last_unit = unit }
+    if (unit != last_unit && unit != "top") { list_units = list_units (list_units ? " " : "") unit; last_unit = unit }
     if (list_levels++ == 0) next
     kind = $0; sub(/^[^(]*\(/, "", kind); sub(/\).*/, "", kind); sub(/_ASAP7.*/, "", kind); sub(/x[0-9p]+$/, "", kind)
     list_kinds[kind]++
