@@ -271,7 +271,11 @@ module xrt_fetch
   assign same_line = deliver_first && s1_valid && (s1.line == deliver.line);
   assign urgent = deliver_valid && (deliver_urgent || same_line);
 
-  assign s1_fire = advance && s1_valid && !urgent;
+  // A missing lookup needs no S2 slot, so it goes to the append stage beside
+  // an urgent delivery unless it asks for the line being delivered. S1 is
+  // then refilled a cycle later, which keeps the tag compare out of
+  // pick_ready.
+  assign s1_fire = advance && s1_valid && !(urgent && (s1_to_s2 || same_line));
   assign deliver_take = advance && deliver_valid && (urgent || !s1_to_s2);
   assign s1_load = advance && (!s1_valid || !urgent);
 
@@ -290,6 +294,7 @@ module xrt_fetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s1_valid <= 1'b0;
     else if (s1_load) s1_valid <= overflow_take || pick_fire;
+    else if (s1_fire) s1_valid <= 1'b0;
   end
 
   always_ff @(posedge clk) begin

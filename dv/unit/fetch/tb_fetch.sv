@@ -652,6 +652,7 @@ module tb_fetch;
   int cover_error_same_line;
   int cover_stalled_replay;
   int cover_inst_at_start;
+  int cover_miss_beside_urgent;
   int overflow_max;
 
   always @(posedge clk) begin
@@ -684,6 +685,8 @@ module tb_fetch;
       if (u_fetch.start_take && u_fetch.append_valid && !u_fetch.append_overflow
           && u_fetch.append_req.kind == FETCH_INST && u_fetch.append_index == u_fetch.start_index)
         cover_inst_at_start++;
+      if (u_fetch.s1_fire && !u_fetch.s1_to_s2 && u_fetch.deliver_take && u_fetch.urgent)
+        cover_miss_beside_urgent++;
       if (int'(u_fetch.u_replay.overflow_count) > overflow_max)
         overflow_max = int'(u_fetch.u_replay.overflow_count);
     end
@@ -1041,6 +1044,14 @@ module tb_fetch;
           repeat (offset) @(posedge clk);
           err_ready_force = 1;
         end
+        "urgent_miss": begin
+          // Misses arrive while the instance waiters of a line are being
+          // delivered, and must go to the append stage beside them.
+          for (int i = 0; i < 4; i++) force_pick(line, FETCH_INST);
+          wait_last_beat(line);
+          repeat (offset) @(posedge clk);
+          for (int i = 1; i <= 6; i++) force_pick(line + i, FETCH_NODE);
+        end
         default: fail($sformatf("unknown case %s", name));
       endcase
       wait_idle(DrainLimit);
@@ -1055,6 +1066,8 @@ module tb_fetch;
       "install_line": if (cover_install_line == 0) fail("no lookup met the install of its line");
       "victim_hit": if (cover_victim_hit == 0) fail("no lookup hit the way being replaced");
       "stall_append": if (cover_stalled_replay == 0) fail("no first delivery waited on a stall");
+      "urgent_miss":
+      if (cover_miss_beside_urgent == 0) fail("no missing lookup went beside an urgent delivery");
       default: ;
     endcase
   endtask
@@ -1138,7 +1151,7 @@ module tb_fetch;
         run_random();
       end
       "steal": run_steal();
-      "error_same_line", "append_last", "install_line", "victim_hit", "stall_append": begin
+      "error_same_line", "append_last", "install_line", "victim_hit", "stall_append", "urgent_miss": begin
         window_lines = (LINE_W + 1)'(MaxLines);
         run_meet(test_name);
       end
