@@ -107,28 +107,19 @@ module xrt_stack
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // PER-SLOT CONTROL
-  logic [SLOTS-1:0] live;
-  stack_fault_e [SLOTS-1:0] fault;
-  logic [SLOTS-1:0][BLOCK_W-1:0] fault_block;
-  logic [SLOTS-1:0] parked;
-  logic [SLOTS-1:0] park_leave;
-  logic [SLOTS-1:0] wake_pending;
-  logic [SLOTS-1:0][COUNT_W-1:0] spill_count;
-  logic [SLOTS-1:0] fill_wait;  // requested, waits for earlier B responses
-  logic [SLOTS-1:0] fill_ready;  // requested, may issue
-  logic [SLOTS-1:0] fill_out;  // issued, landing not yet processed
-  logic [SLOTS-1:0] fill_drop;
-  logic [SLOTS-1:0] fill_half;
+  // SLOT CONTROL VIEW
+  logic live_now;
+  stack_fault_e fault_now;
+  logic fill_asked_now;
+  logic fill_out_now;
+  logic fill_drop_now;
+  logic fill_half_now;
+  logic [BLOCK_W-1:0] fill_block_now;
+  logic parked_before;
+  logic park_leave_before;
+  logic wake_pending_now;
+  logic [SLOTS-1:0] fill_ready;
   logic [SLOTS-1:0][BLOCK_W-1:0] fill_block;
-
-  assign slot_fault = fault;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_axi_busy[s] = (spill_count[s] != '0) || fill_wait[s] || fill_ready[s] || fill_out[s];
-    end
-  end
 
   // EVENT SELECT
   // Operations of traversal control are never delayed, because traversal
@@ -246,12 +237,13 @@ module xrt_stack
   logic [DEPTH_W-1:0] position;
   logic [DEPTH_W-1:0] tlas_top;
   logic claim_half;
+  logic [BLOCK_W-1:0] claim_block;
   logic [2:0] claims;
 
   logic p1_live;  // an ending in this cycle already counts
 
   assign s1 = p1_slot[INDEX_W-1:0];
-  assign p1_live = live[s1] && !(end_valid && (end_info.slot[INDEX_W-1:0] == s1));
+  assign p1_live = live_now && !(end_valid && (end_info.slot[INDEX_W-1:0] == s1));
 
   always_comb begin
     state_new = state;
@@ -274,6 +266,7 @@ module xrt_stack
     position = '0;
     tlas_top = '0;
     claim_half = 1'b0;
+    claim_block = '0;
     claims = '0;
 
     if (p1_valid && p1_is_op) begin
@@ -301,7 +294,7 @@ module xrt_stack
         state_new.tlas_depth = tlas_top;
         state_new.base = round_up(tlas_top);
         state_new.depth = round_up(tlas_top);
-      end else if (p1_op.leave || (p1_op.retry && park_leave[s1])) begin
+      end else if (p1_op.leave || (p1_op.retry && park_leave_before)) begin
         // BLAS exit, or its retry after the continuation landed
         state_new.blas  = 1'b0;
         state_new.depth = p1_op.leave ? state.tlas_depth : state.depth;
@@ -326,6 +319,7 @@ module xrt_stack
                     position
                 )))) begin
               claims = claims + 3'd1;
+              claim_block = block_of(position);
               if (state_new.half_valid[claim_half]) begin
                 spill_en = 1'b1;
                 spill_blk = state_new.half_block[claim_half];
@@ -333,8 +327,7 @@ module xrt_stack
               end
               state_new.half_valid[claim_half] = 1'b1;
               state_new.half_block[claim_half] = block_of(position);
-              if ((fill_wait[s1] || fill_ready[s1] || fill_out[s1]) &&
-                  (fill_half[s1] == claim_half)) begin
+              if ((fill_asked_now || fill_out_now) && (fill_half_now == claim_half)) begin
                 drop_set = 1'b1;
               end
             end
@@ -364,19 +357,19 @@ module xrt_stack
     end else if (p1_valid) begin
       // fill landing
       land_done = 1'b1;
-      if (fill_drop[s1] || !p1_live || (fault[s1] != FAULT_NONE)) begin
+      if (fill_drop_now || !p1_live || (fault_now != FAULT_NONE)) begin
         land_log = p1_land.error;
       end else if (p1_land.error) begin
         read_fault = 1'b1;
       end else begin
-        if (state.cont_pending && (fill_block[s1] == block_of(state.tlas_depth))) begin
+        if (state.cont_pending && (fill_block_now == block_of(state.tlas_depth))) begin
           state_new.cont = p1_land.data[state.tlas_depth[OFFSET_W-1:0]];
           state_new.cont_pending = 1'b0;
         end
-        if (block_live(state, fill_block[s1])) begin
-          state_new.half_valid[fill_half[s1]] = 1'b1;
-          state_new.half_block[fill_half[s1]] = fill_block[s1];
-          row_new[{fill_half[s1], OFFSET_W'(0)}+:HALF] = p1_land.data;
+        if (block_live(state, fill_block_now)) begin
+          state_new.half_valid[fill_half_now] = 1'b1;
+          state_new.half_block[fill_half_now] = fill_block_now;
+          row_new[{fill_half_now, OFFSET_W'(0)}+:HALF] = p1_land.data;
           row_wen = 1'b1;
         end
       end
@@ -400,10 +393,10 @@ module xrt_stack
   logic wake_ready_p1;
 
   always_comb begin
-    parked_now = (parked[s1] && !(p1_is_op && p1_op.retry)) || park_set;
-    leave_now = park_set ? park_set_leave : park_leave[s1];
-    alive = p1_valid && !is_start && p1_live && (fault[s1] == FAULT_NONE) && !read_fault;
-    fill_busy_now = (fill_wait[s1] || fill_ready[s1] || fill_out[s1]) && !land_done;
+    parked_now = (parked_before && !(p1_is_op && p1_op.retry)) || park_set;
+    leave_now = park_set ? park_set_leave : park_leave_before;
+    alive = p1_valid && !is_start && p1_live && (fault_now == FAULT_NONE) && !read_fault;
+    fill_busy_now = (fill_asked_now || fill_out_now) && !land_done;
     top = state_new.depth - 1'b1;
     top_block = block_of(top);
     top_ready = leave_now ? !state_new.cont_pending : on_chip(state_new, top);
@@ -530,191 +523,69 @@ module xrt_stack
   assign land_head.error = land_error;
   assign land_head.data  = land_data;
 
-  // WAKE OUTPUT
-  // The grant is registered before the output, like the fill pick.
-  logic [SLOTS-1:0] wake_grant;
-  logic [INDEX_W-1:0] wake_grant_index;
-  logic [SLOTS-1:0] wake_request;
-  logic wake_load;
-  logic wake_granted;
-  logic [SLOTS-1:0] wake_onehot;
-  logic [INDEX_W-1:0] wake_index;
-  logic wake_grant_load;
-
-  xrt_rr_arb #(
-      .N(SLOTS)
-  ) u_wake_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (wake_request),
-      .advance    (wake_grant_load && (wake_request != '0)),
-      .grant      (wake_grant),
-      .grant_index(wake_grant_index)
-  );
-
-  assign wake_request = wake_pending & ~(wake_granted ? wake_onehot : '0);
-  assign wake_load = !wake_valid || wake_ready;
-  assign wake_grant_load = !wake_granted || wake_load;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wake_granted <= 1'b0;
-      wake_valid   <= 1'b0;
-    end else begin
-      if (wake_grant_load) begin
-        wake_granted <= wake_request != '0;
-      end
-      if (wake_load) begin
-        wake_valid <= wake_granted;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wake_grant_load) begin
-      wake_onehot <= wake_grant;
-      wake_index  <= wake_grant_index;
-    end
-    if (wake_load) begin
-      wake.slot  <= slot_t'(wake_index);
-      wake.leave <= park_leave[wake_index];
-    end
-  end
-
-  // SLOT CONTROL UPDATE
-  logic [INDEX_W-1:0] b_slot;
-  logic [INDEX_W-1:0] spill_outside_slot;
-  logic [INDEX_W-1:0] fill_outside_slot;
+  // SLOT CONTROL
   logic [INDEX_W-1:0] end_slot;
-  logic b_error_recorded;
+  stack_fault_e end_fault;
+  logic [BLOCK_W-1:0] end_fault_block;
   logic b_log;
-  logic [COUNT_W-1:0] count_after;
 
-  assign b_slot = b_slot_full[INDEX_W-1:0];
-  assign spill_outside_slot = spill_outside_slot_full[INDEX_W-1:0];
-  assign fill_outside_slot = fill_outside_slot_full[INDEX_W-1:0];
   assign end_slot = end_info.slot[INDEX_W-1:0];
 
-  // The event's own spill counts as earlier than a fill it requests.
-  assign count_after = spill_count[s1] + COUNT_W'(spill_en)
-      - COUNT_W'(b_fire && (b_slot == s1)) - COUNT_W'(spill_outside && (spill_outside_slot == s1));
-
-  assign b_error_recorded = b_fire && spill_b_error && live[b_slot] &&
-      !(end_valid && (end_slot == b_slot)) &&
-      (fault[b_slot] == FAULT_NONE) && !(read_fault && (s1 == b_slot));
-  assign b_log = b_fire && spill_b_error && !b_error_recorded;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live <= '0;
-      fault <= '0;
-      fault_block <= '0;
-      parked <= '0;
-      park_leave <= '0;
-      wake_pending <= '0;
-      spill_count <= '0;
-      fill_wait <= '0;
-      fill_ready <= '0;
-      fill_out <= '0;
-      fill_drop <= '0;
-      fill_half <= '0;
-      fill_block <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        logic p1_hit;
-        logic b_hit;
-        logic spill_outside_hit;
-        logic pick_drop_hit;
-        logic end_hit;
-        logic [COUNT_W-1:0] count_next;
-        logic faulted;
-        logic is_parked;
-        p1_hit = p1_valid && (s1 == INDEX_W'(s));
-        b_hit = b_fire && (b_slot == INDEX_W'(s));
-        spill_outside_hit = spill_outside && (spill_outside_slot == INDEX_W'(s));
-        pick_drop_hit = fill_outside && (fill_outside_slot == INDEX_W'(s));
-        end_hit = end_valid && (end_slot == INDEX_W'(s));
-
-        // life
-        if (p1_hit && is_start) begin
-          live[s] <= 1'b1;
-        end else if (end_hit) begin
-          live[s] <= 1'b0;
-        end
-
-        // spill writes in flight
-        count_next = spill_count[s] + COUNT_W'(p1_hit && spill_en) - COUNT_W'(b_hit) -
-            COUNT_W'(spill_outside_hit);
-        spill_count[s] <= count_next;
-
-        // faults
-        faulted = 1'b0;
-        if (p1_hit && is_start) begin
-          fault[s] <= FAULT_NONE;
-        end else if (live[s] && !end_hit && (fault[s] == FAULT_NONE)) begin
-          faulted = 1'b1;
-          if (p1_hit && read_fault) begin
-            fault[s] <= FAULT_READ;
-            fault_block[s] <= fill_block[s];
-          end else if (b_hit && spill_b_error) begin
-            fault[s] <= FAULT_WRITE;
-            fault_block[s] <= b_block;
-          end else if (spill_outside_hit) begin
-            fault[s] <= FAULT_WINDOW;
-            fault_block[s] <= spill_outside_block;
-          end else if (pick_drop_hit) begin
-            fault[s] <= FAULT_WINDOW;
-            fault_block[s] <= fill_outside_block;
-          end else begin
-            faulted = 1'b0;
-          end
-        end
-
-        // parking and waking
-        is_parked = (parked[s] && !(p1_hit && p1_is_op && p1_op.retry)) || (p1_hit && park_set);
-        if (p1_hit && park_set) begin
-          park_leave[s] <= park_set_leave;
-        end
-        if (is_parked && (faulted || (fault[s] != FAULT_NONE) || (p1_hit && wake_ready_p1))) begin
-          parked[s] <= 1'b0;
-          wake_pending[s] <= 1'b1;
-        end else begin
-          parked[s] <= is_parked;
-          if (wake_load && wake_granted && wake_onehot[s]) begin
-            wake_pending[s] <= 1'b0;
-          end
-        end
-
-        // fills
-        if (p1_hit && fill_req) begin
-          fill_block[s] <= fill_req_block;
-          fill_half[s]  <= fill_req_half;
-          fill_drop[s]  <= 1'b0;
-        end else if (p1_hit && drop_set) begin
-          fill_drop[s] <= 1'b1;
-        end
-        if (end_hit) begin
-          fill_wait[s]  <= 1'b0;
-          fill_ready[s] <= 1'b0;
-        end else if (p1_hit && fill_req) begin
-          fill_wait[s]  <= count_after != '0;
-          fill_ready[s] <= count_after == '0;
-        end else if (fill_wait[s] && (count_next == '0)) begin
-          // the last earlier B response is in, so the fill may issue unless
-          // the ray has a fault by now
-          fill_wait[s]  <= 1'b0;
-          fill_ready[s] <= live[s] && (fault[s] == FAULT_NONE) && !faulted;
-        end else if (fill_taken[s]) begin
-          fill_ready[s] <= 1'b0;
-        end
-        if (fill_taken[s]) begin
-          fill_out[s] <= 1'b1;
-        end else if ((p1_hit && land_done) || pick_drop_hit) begin
-          fill_out[s] <= 1'b0;
-        end
-      end
-    end
-  end
+  xrt_stack_slots #(
+      .CFG    (CFG),
+      .COUNT_W(COUNT_W)
+  ) u_slots (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .event_valid        (p1_valid),
+      .event_slot         (s1),
+      .event_start        (is_start),
+      .event_retry        (p1_is_op && p1_op.retry),
+      .event_park         (park_set),
+      .event_park_leave   (park_set_leave),
+      .event_wake         (wake_ready_p1),
+      .event_spill        (spill_en),
+      .event_fill         (fill_req),
+      .event_fill_block   (fill_req_block),
+      .event_fill_half    (fill_req_half),
+      .event_drop         (drop_set),
+      .event_land         (land_done),
+      .event_read_fault   (read_fault),
+      .view_slot          (s1),
+      .view_live          (live_now),
+      .view_fault         (fault_now),
+      .view_fill_asked    (fill_asked_now),
+      .view_fill_out      (fill_out_now),
+      .view_fill_drop     (fill_drop_now),
+      .view_fill_half     (fill_half_now),
+      .view_fill_block    (fill_block_now),
+      .view_parked        (parked_before),
+      .view_park_leave    (park_leave_before),
+      .view_wake_pending  (wake_pending_now),
+      .end_valid          (end_valid),
+      .end_slot           (end_slot),
+      .end_fault          (end_fault),
+      .end_fault_block    (end_fault_block),
+      .b_fire             (b_fire),
+      .b_slot             (b_slot_full[INDEX_W-1:0]),
+      .b_block            (b_block),
+      .b_error            (spill_b_error),
+      .b_log              (b_log),
+      .spill_outside      (spill_outside),
+      .spill_outside_slot (spill_outside_slot_full[INDEX_W-1:0]),
+      .spill_outside_block(spill_outside_block),
+      .fill_outside       (fill_outside),
+      .fill_outside_slot  (fill_outside_slot_full[INDEX_W-1:0]),
+      .fill_outside_block (fill_outside_block),
+      .fill_taken         (fill_taken),
+      .fill_ready         (fill_ready),
+      .fill_block         (fill_block),
+      .slot_fault         (slot_fault),
+      .slot_axi_busy      (slot_axi_busy),
+      .wake_valid         (wake_valid),
+      .wake_ready         (wake_ready),
+      .wake               (wake)
+  );
 
   // LOG
   // Up to three events a cycle: an unrecorded B error, a landing error that
@@ -722,7 +593,7 @@ module xrt_stack
   // report. Their info holds the block's offset from the spill base.
   logic end_log;
 
-  assign end_log = end_valid && (fault[end_slot] != FAULT_NONE) && !end_info.fault_taken;
+  assign end_log = end_valid && (end_fault != FAULT_NONE) && !end_info.fault_taken;
 
   always_comb begin
     log_valid = {end_log, p1_valid && land_log, b_log};
@@ -736,12 +607,12 @@ module xrt_stack
         code: ST_AXI_READ,
         slot: p1_slot,
         tag: state.tag,
-        info: {14'b0, p1_slot, fill_block[s1], 5'b0}
+        info: {14'b0, p1_slot, fill_block_now, 5'b0}
     };
     log_event[2].slot = end_info.slot;
     log_event[2].tag = end_info.tag;
-    log_event[2].info = {14'b0, end_info.slot, fault_block[end_slot], 5'b0};
-    unique case (fault[end_slot])
+    log_event[2].info = {14'b0, end_info.slot, end_fault_block, 5'b0};
+    unique case (end_fault)
       FAULT_WINDOW: log_event[2].code = ST_WINDOW;
       FAULT_READ: log_event[2].code = ST_AXI_READ;
       default: log_event[2].code = ST_AXI_WRITE;
@@ -778,7 +649,7 @@ module xrt_stack
   else $error("push beyond the stack limit of slot %0d", p1_slot);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      p1_valid && p1_is_op && p1_op.retry |-> p1_op.pop && !parked[s1] && !wake_pending[s1])
+      p1_valid && p1_is_op && p1_op.retry |-> p1_op.pop && !parked_before && !wake_pending_now)
   else $error("retry of slot %0d before its wake", p1_slot);
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -809,20 +680,26 @@ module xrt_stack
   else $error("BLAS push of slot %0d claimed the TLAS top half", p1_slot);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      p1_valid && land_done && !land_log && !read_fault && !fill_drop[s1] && live[s1] &&
-      (fault[s1] == FAULT_NONE) |-> !state.half_valid[fill_half[s1]])
+      p1_valid && land_done && !land_log && !read_fault && !fill_drop_now && live_now &&
+      (fault_now == FAULT_NONE) |-> !state.half_valid[fill_half_now])
   else $error("fill of slot %0d landed on live entries", p1_slot);
 
   // fills
   assert property (@(posedge clk) disable iff (!rst_n)
-      p1_valid && fill_req |-> !fill_wait[s1] && !fill_ready[s1] && (!fill_out[s1] || land_done))
+      p1_valid && fill_req |-> !fill_asked_now && (!fill_out_now || land_done))
   else $error("second fill of slot %0d", p1_slot);
 
-  assert property (@(posedge clk) disable iff (!rst_n) p1_valid && land_done |-> fill_out[s1])
+  assert property (@(posedge clk) disable iff (!rst_n) p1_valid && land_done |-> fill_out_now)
   else $error("landing for slot %0d with no fill out", p1_slot);
 
   // queues
   // AXI traffic per slot, counted from the ports
+  logic [INDEX_W-1:0] b_slot;
+  logic [INDEX_W-1:0] spill_outside_slot;
+
+  assign b_slot = b_slot_full[INDEX_W-1:0];
+  assign spill_outside_slot = spill_outside_slot_full[INDEX_W-1:0];
+
   logic [SLOTS-1:0][COUNT_W-1:0] writes_open;
   logic [SLOTS-1:0][COUNT_W-1:0] writes_older;  // open when the slot's fill was requested
   logic [SLOTS-1:0] read_open;
@@ -887,6 +764,113 @@ module xrt_stack
   assert property (@(posedge clk) disable iff (!rst_n)
       ((read_open | writes_any) & ~slot_axi_busy) == '0)
   else $error("a slot with AXI traffic open is not busy");
+
+  // blocks in memory
+  // Per slot and block, the spill writes without a B response and whether
+  // memory holds the block's current entries. A claim or a new ray makes the
+  // memory copy stale. Every live block must be on chip or in memory, no
+  // block may be on chip twice, and a fill reads only a block whose last
+  // spill has its B response.
+  localparam int BLOCKS = 1 << BLOCK_W;
+
+  logic [SLOTS-1:0][BLOCKS-1:0][1:0] block_writes;
+  logic [SLOTS-1:0][BLOCKS-1:0] block_stored;
+  logic block_lost;
+  logic [BLOCK_W-1:0] lost_block;
+
+  // Only the blocks that a spill, a B response or a dropped spill names can
+  // change, so each of them is updated with everything that hits it.
+  function automatic logic [2:0] block_next(logic [INDEX_W-1:0] slot, logic [BLOCK_W-1:0] block);
+    logic opened;
+    logic answered;
+    logic closed;
+    logic [1:0] writes_next;
+    logic stored_next;
+    opened = spill_en && (s1 == slot) && (spill_blk == block);
+    answered = b_fire && (b_slot == slot) && (b_block == block);
+    closed = answered || (spill_outside && (spill_outside_slot == slot) &&
+                          (spill_outside_block == block));
+    writes_next = block_writes[slot][block] + 2'(opened) - 2'(closed);
+    stored_next = block_stored[slot][block];
+    if ((p1_valid && is_start && (s1 == slot)) ||
+        (p1_valid && (claims != '0) && (s1 == slot) && (claim_block == block)) || opened) begin
+      stored_next = 1'b0;
+    end else if (answered) begin
+      stored_next = !spill_b_error && (writes_next == '0);
+    end else if (closed) begin
+      stored_next = 1'b0;
+    end
+    return {stored_next, writes_next};
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        block_writes[s] <= '0;
+      end
+      block_stored <= '0;
+    end else begin
+      if (p1_valid && is_start) begin
+        block_stored[s1] <= '0;
+      end
+      if (p1_valid && (claims != '0)) begin
+        block_stored[s1][claim_block] <= 1'b0;
+      end
+      if (spill_en) begin
+        {block_stored[s1][spill_blk], block_writes[s1][spill_blk]} <= block_next(s1, spill_blk);
+      end
+      if (b_fire) begin
+        {block_stored[b_slot][b_block], block_writes[b_slot][b_block]} <=
+            block_next(b_slot, b_block);
+      end
+      if (spill_outside) begin
+        {block_stored[spill_outside_slot][spill_outside_block],
+         block_writes[spill_outside_slot][spill_outside_block]} <=
+            block_next(spill_outside_slot, spill_outside_block);
+      end
+    end
+  end
+
+  always_comb begin
+    block_lost = 1'b0;
+    lost_block = '0;
+    for (int b = 0; b < BLOCKS; b++) begin
+      if (block_live(
+              state, BLOCK_W'(b)
+          ) && !(state.half_valid[0] && (state.half_block[0] == BLOCK_W'(b))) &&
+              !(state.half_valid[1] && (state.half_block[1] == BLOCK_W'(b))) &&
+              (block_writes[s1][b] == '0) && !block_stored[s1][b]) begin
+        block_lost = 1'b1;
+        lost_block = BLOCK_W'(b);
+      end
+    end
+  end
+
+  no_block_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_valid && !is_start && live_now && (fault_now == FAULT_NONE) |-> !block_lost)
+  else $error("slot %0d lost block %0d: not on chip and not in memory", p1_slot, lost_block);
+
+  no_block_twice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      p1_valid && !is_start && live_now && (fault_now == FAULT_NONE) |->
+      !(state_new.half_valid == 2'b11 && state_new.half_block[0] == state_new.half_block[1]))
+  else $error("slot %0d holds block %0d in both halves", p1_slot, state_new.half_block[0]);
+
+  fill_of_stored_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_issued |->
+      block_stored[fill_issued_slot[INDEX_W-1:0]][fill_ar_block] &&
+      (block_writes[fill_issued_slot[INDEX_W-1:0]][fill_ar_block] == '0))
+  else
+    $error(
+        "fill of slot %0d block %0d before its spill's B response", fill_issued_slot, fill_ar_block
+    );
+
+  spill_writes_per_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spill_en |-> block_writes[s1][spill_blk] != '1)
+  else $error("more than two spills of slot %0d block %0d open", p1_slot, spill_blk);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -1,5 +1,6 @@
 STACK_BUILD := $(BUILD)/unit/stack
-STACK_RTL := -f $(SIM_F) -f rtl/xrt_common.f rtl/xrt_fp_pkg.sv rtl/xrt_pkg.sv rtl/xrt_stack_mem.sv rtl/xrt_stack.sv
+STACK_RTL := -f $(SIM_F) -f rtl/xrt_common.f rtl/xrt_fp_pkg.sv rtl/xrt_pkg.sv rtl/xrt_stack_mem.sv rtl/xrt_stack_slots.sv \
+	rtl/xrt_stack.sv
 
 # The packages hold items and reference bits that this unit never uses.
 # Lint of the whole design still reports unused items of the unit itself.
