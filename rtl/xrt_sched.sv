@@ -172,6 +172,13 @@ module xrt_sched
       && !(spare_valid_q && spare_express_q);
 
   // ISSUE DECISION
+  // Every STARVE_PERIOD-th issue is a starvation turn for the first ready age
+  // slot after the pointer. A turn without a fresh candidate is not claimed
+  // and its issue follows the other rules. Other issues go to the express
+  // order, and to the oldest age class only when no express request waits or
+  // arrives. Issues are counted, not picks: a front or bypass request reaches
+  // the output a cycle before a read issued just ahead of it, so the port can
+  // show a turn one place later.
 
   logic   pop;
   logic   hold;
@@ -201,7 +208,11 @@ module xrt_sched
   // A read lands one cycle after it is issued, so it is issued only when the
   // output register and the spare still have room without counting a pop.
   assign read_ok = (2'(hold) + 2'(spare_valid_q) + 2'(read_pending_q)) <= 2'd1;
-  assign express_ok = !hold && !(spare_valid_q && read_pending_q);
+
+  // A request sent straight to the output register waits while the spare
+  // holds a read. Otherwise a run of express pushes, one a cycle, would hold
+  // that read in the spare for as long as the run lasts.
+  assign express_ok = !hold && !spare_valid_q;
 
   assign turn = turn_count_q == TURN_W'(STARVE_PERIOD - 1);
 

@@ -83,6 +83,7 @@ module tb_sched;
   bit direct_path[SLOTS];  // front FIFO or bypass, straight to the output register
   bit express_found_empty[SLOTS];
   longint express_limit[SLOTS];  // picks bound from its place in the express order
+  longint express_cycle_limit[SLOTS];  // the same in cycles, with pick_ready high
   longint epoch_of[SLOTS];
   bit frozen[SLOTS];  // left alone by the random driver
 
@@ -304,11 +305,11 @@ module tb_sched;
           // with pick_ready high since the push, the bound holds in cycles too
           if (push_cycle[s] > last_stall) begin
             express_cycle_checks++;
-            check(cycle - push_cycle[s] <= express_limit[s] - 1, $sformatf(
+            check(cycle - push_cycle[s] <= express_cycle_limit[s], $sformatf(
                   "express slot %0d took %0d cycles, bound %0d",
                   s,
                   cycle - push_cycle[s],
-                  express_limit[s] - 1
+                  express_cycle_limit[s]
                   ));
           end
         end else begin
@@ -361,6 +362,7 @@ module tb_sched;
           else order_outstanding++;
           express_queue.push_back(s);
           express_limit[s] = place + (place + PERIOD - 2) / (PERIOD - 1) + 3;
+          express_cycle_limit[s] = place + 2 * ((place + PERIOD - 2) / (PERIOD - 1)) + 2;
         end
       end
 
@@ -480,9 +482,11 @@ module tb_sched;
       waited++;
     end
     check(!busy, $sformatf("%s: queued slots never picked", phase));
+    // A bypass waits for a starvation turn, or for a read that a direct
+    // request pushed into the spare register the cycle before.
     foreach (delayed_express[i]) begin
-      check(turn_read_at.exists(delayed_express[i]), $sformatf(
-            "%s: express push at %0d delayed without a starvation turn", phase, delayed_express[i]
+      check(turn_read_at.exists(delayed_express[i]) || direct_seen.exists(delayed_express[i]),
+            $sformatf("%s: express push at %0d delayed without a cause", phase, delayed_express[i]
             ));
     end
     delayed_express.delete();
@@ -591,6 +595,39 @@ module tb_sched;
       cycles(1500);
     end
     drain("express tail");
+  endtask
+
+  // A lone age ray whose read lands in the spare register under a bypass,
+  // followed by one express push a cycle for longer than the starvation
+  // bound. No turn is claimed because no other age ray is ready, so the age
+  // ray must still leave the spare. The stream starts at several offsets to
+  // meet the read's landing.
+  task automatic phase_spare_pass();
+    $display("age read in the spare under a stream of express pushes");
+    for (int offset = 0; offset < 6; offset++) begin
+      restart(1'b1);
+      @(negedge clk);
+      drive_push(0, 1'b1, 1'b0);
+      @(negedge clk);
+      idle_inputs();
+      cycles(offset);
+      repeat (int'(BOUND) + 100) begin
+        automatic int slot = -1;
+        @(negedge clk);
+        idle_inputs();
+        for (int s = 1; s < SLOTS; s++) begin
+          if (slot < 0 && state[s] == IDLE) begin
+            drive_push(s, 1'b1, 1'b1);
+            slot = s;
+          end
+        end
+        if (slot < 0) begin
+          slot = random_slot(FLIGHT, 0);
+          if (slot > 0) drive_push(slot, 1'b0, 1'b1);
+        end
+      end
+      drain("spare pass");
+    end
   endtask
 
   // A burst of 256 express pushes among age rays. The express rays are pushed
@@ -848,6 +885,7 @@ module tb_sched;
     phase_unpushed();
     phase_random(1'b1, RANDOM_CYCLES);
     phase_express();
+    phase_spare_pass();
     phase_express_tail(1'b1);
     phase_express_tail(1'b0);
     phase_burst(100);
