@@ -593,7 +593,7 @@ a lookup meets the install of its line       hit on the installed line, no secon
 a lookup hits the way being replaced         treated as a miss, so the old line is never used
 a miss finds every miss register busy        the ray waits and retries in arrival order
 an error beat on a line with many waiters    every waiter ends with AXI_READ, other rays go on
-two rays ready in the same cycle             order is free, bounded by the starvation rule
+two rays ready at once                       express rays in push order, others free, bounded as below
 final responses and candidates of two rays   order is free
 resume against the slot's next candidate     only the matching sequence number acts
 resume for a slot that was freed and reused  dropped with BAD_RESUME unless handle matches
@@ -603,7 +603,19 @@ register write while the unit is busy        window, spill base and invalidate g
 
 A ray waiting on a miss register is never starved: the replay of its line
 takes the first free pipeline slot, or a pick of the scheduler after four
-cycles. A ready ray issues within 16 x 256 picks, plus at most 24 picks that
+cycles.
+
+Express rays (a BLAS entry after its transform, or a BLAS exit) are picked
+in the order in which traversal control made them ready.
+
+Without contention an express ray reaches S1 the cycle after traversal
+control decides, so an instance record leads to the first BLAS lookup within
+40 cycles and a BLAS exit leads to the next TLAS lookup within 4 cycles.
+Under contention an express ray that finds N - 1 express rays waiting ahead
+of it is picked within N + ceil(N / 15) + 3 picks, which is 277 picks with
+256 slots. While the fetch unit takes a pick every cycle it is picked within
+N + 2 x ceil(N / 15) + 2 cycles, which is 294 cycles with 256 slots. Any
+other ready ray is picked within 16 x 256 picks, plus at most 24 picks that
 were already in the scheduler's pipeline.
 
 Registers
