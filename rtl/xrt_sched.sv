@@ -107,6 +107,7 @@ module xrt_sched
   fetch_req_t out_q;
   logic spare_valid_q;
   logic spare_express_q;
+  logic spare_passed_q;  // a direct request went out over the read in the spare
   fetch_req_t spare_q;
 
   assign pick_valid = out_valid_q;
@@ -209,10 +210,11 @@ module xrt_sched
   // output register and the spare still have room without counting a pop.
   assign read_ok = (2'(hold) + 2'(spare_valid_q) + 2'(read_pending_q)) <= 2'd1;
 
-  // A request sent straight to the output register waits while the spare
-  // holds a read. Otherwise a run of express pushes, one a cycle, would hold
-  // that read in the spare for as long as the run lasts.
-  assign express_ok = !hold && !spare_valid_q;
+  // A request sent straight to the output register may pass the read in the
+  // spare once after it landed there, then waits a cycle for it. Otherwise a
+  // run of express pushes, one a cycle, would hold that read in the spare for
+  // as long as the run lasts.
+  assign express_ok = !hold && !(spare_valid_q && (read_pending_q || spare_passed_q));
 
   assign turn = turn_count_q == TURN_W'(STARVE_PERIOD - 1);
 
@@ -437,6 +439,7 @@ module xrt_sched
       out_valid_q <= 1'b0;
       spare_valid_q <= 1'b0;
       spare_express_q <= 1'b0;
+      spare_passed_q <= 1'b0;
     end else begin
       read_pending_q <= read_en;
       read_express_q <= take_order;
@@ -455,6 +458,9 @@ module xrt_sched
       end
       if (read_pending_q && (!spare_valid_q || (!take_direct && !hold))) begin
         spare_express_q <= read_express_q;
+        spare_passed_q  <= 1'b0;
+      end else if (take_direct && spare_valid_q) begin
+        spare_passed_q <= 1'b1;
       end
     end
   end
