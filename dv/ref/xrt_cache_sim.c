@@ -90,7 +90,7 @@ static int parse_install(const char *text, int *out)
 typedef struct {
   uint8_t halves[SETS][WAYS];  /* valid halves, bit 0 the lower */
   uint8_t locked[SETS][WAYS];
-  uint32_t tag[SETS][WAYS];
+  uint32_t line[SETS][WAYS];  /* the whole line number, so any set function works */
   int plru[SETS];  /* bit 0 root, bit 1 left pair, bit 2 right pair; a set bit points right */
 } cache_t;
 
@@ -139,11 +139,19 @@ static int victim(const cache_t *c, int set)
   return -1;
 }
 
+static int hashed_sets;
+
+/* Folding the upper line bits into the set spreads structures that repeat with the set count. */
+static int set_of(uint32_t line)
+{
+  return hashed_sets ? (int)((line ^ (line >> 6) ^ (line >> 12)) % SETS) : (int)(line % SETS);
+}
+
 static int find(const cache_t *c, uint32_t line)
 {
-  int set = line % SETS;
+  int set = set_of(line);
   for (int way = 0; way < WAYS; way++)
-    if (c->halves[set][way] && c->tag[set][way] == line / SETS)
+    if (c->halves[set][way] && c->line[set][way] == line)
       return way;
   return -1;
 }
@@ -162,7 +170,7 @@ static line_info_t *info;
 
 static void install(cache_t *c, const policy_t *p, uint32_t line, int kind, int halves)
 {
-  int set = line % SETS;
+  int set = set_of(line);
   int way = find(c, line);
   if (way >= 0) {
     c->halves[set][way] |= (uint8_t)halves;
@@ -183,9 +191,9 @@ static void install(cache_t *c, const policy_t *p, uint32_t line, int kind, int 
     return;
   }
   if (c->halves[set][way])
-    info[c->tag[set][way] * SETS + set].state = L_EVICTED;
+    info[c->line[set][way]].state = L_EVICTED;
   c->halves[set][way] = (uint8_t)halves;
-  c->tag[set][way] = line / SETS;
+  c->line[set][way] = line;
   c->locked[set][way] = kind == K_TLAS && info[line].level < p->pin_levels;
   info[line].state = L_CACHED;
   if (mode == INSTALL_LRU)
@@ -315,6 +323,7 @@ static void usage(void)
           "  --inst-half           records read as their own 64-byte half (two beats)\n"
           "  --leaf=mru|lru        bottom-level TLAS nodes installed as most recent or next victim\n"
           "  --pin=N               the top N TLAS levels stay locked once installed\n"
+          "  --hash                set index from line bits 5:0, 11:6 and 17:12 folded together\n"
           "  --mshr=N              miss registers (0 for unlimited, the default)\n"
           "  --loop=N              cycles from a lookup or an arrival to the next ready (50)\n");
 }
@@ -328,6 +337,8 @@ int main(int argc, char **argv)
     int bad = 0;
     if (!strncmp(arg, "--inst=", 7))
       bad = parse_install(arg + 7, &policy.inst_install);
+    else if (!strcmp(arg, "--hash"))
+      hashed_sets = 1;
     else if (!strcmp(arg, "--inst-half"))
       policy.inst_half = 1;
     else if (!strncmp(arg, "--leaf=", 7))
@@ -442,7 +453,7 @@ int main(int argc, char **argv)
     }
     hit_time[s] = -1;
     int need = (a->kind == K_INST) ? 1 << a->half : 3;
-    int set = a->line % SETS;
+    int set = set_of(a->line);
     int way = find(&cache, a->line);
     long next;
     if (way >= 0 && (cache.halves[set][way] & need) == need) {
@@ -528,13 +539,13 @@ int main(int argc, char **argv)
   double bytes_per_visit = (double)beats * BEAT_BYTES / lookups;
   double ceiling = BEAT_BYTES / bytes_per_visit;
   printf("case %s\n", path);
-  printf("policy: records %s%s, bottom TLAS nodes %s, %d TLAS levels locked, %d miss registers%s, "
-         "loop %d cycles\n",
+  printf("policy: records %s%s, bottom TLAS nodes %s, %d TLAS levels locked, %s sets, "
+         "%d miss registers%s, loop %d cycles\n",
          policy.inst_install == INSTALL_MRU ? "installed" :
          policy.inst_install == INSTALL_LRU ? "installed as next victim" : "not installed",
          policy.inst_half ? " and read as 64-byte halves" : "",
          policy.leaf_install == INSTALL_MRU ? "installed" : "installed as next victim",
-         policy.pin_levels, policy.mshr, policy.mshr ? "" : " (unlimited)", policy.loop);
+         policy.pin_levels, hashed_sets ? "hashed" : "plain", policy.mshr, policy.mshr ? "" : " (unlimited)", policy.loop);
   printf("scene: %d instances over %d BLASes, %d triangles, TLAS %llu lines, BLAS %llu lines\n",
          scene.num_instances, scene.num_blas, scene.num_triangles,
          (unsigned long long)scene.tlas_lines, (unsigned long long)scene.blas_lines);
