@@ -2,50 +2,50 @@
 module tb_reads
   import xrt_pkg::*;
 #(
-    parameter int REGS = 128,
-    parameter int SETS = 64,
-    parameter int WAYS = 4,
+    parameter int REGS  = 128,
+    parameter int SETS  = 64,
+    parameter int WAYS  = 4,
     parameter int SLOTS = 256
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     invalidate,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           invalidate,
     // scheduler
-    input logic                     push_valid,
-    input sched_push_t              push,
-    input logic                     pick_valid,
-    input logic                     pick_ready,
-    input fetch_req_t               pick,
-    input logic                     advance,
-    input logic                     urgent,
-    input logic                     s1_valid,
-    input logic                     overflow_valid,
-    input logic                     free_any,
+    input logic                           push_valid,
+    input sched_push_t                    push,
+    input logic                           pick_valid,
+    input logic                           pick_ready,
+    input fetch_req_t                     pick,
+    input logic                           advance,
+    input logic                           urgent,
+    input logic                           s1_valid,
+    input logic                           overflow_valid,
+    input logic                           free_any,
     // fetch S1 and allocation
-    input logic                     lookup_valid,
-    input fetch_req_t               lookup,
-    input logic                     lookup_to_s2,
-    input logic                     lookup_hit,
-    input logic                     overflow_take,
-    input logic                     alloc_valid,
-    input logic        [MSHR_W-1:0] alloc_index,
-    input logic                     append_valid,
-    input logic                     append_overflow,
-    input logic        [  MSHR_W:0] free_count,
-    input logic                     start_take,
-    input logic        [MSHR_W-1:0] start_index,
-    input logic                     release_valid,
-    input logic        [MSHR_W-1:0] release_index,
+    input logic                           lookup_valid,
+    input fetch_req_t                     lookup,
+    input logic                           lookup_to_s2,
+    input logic                           lookup_hit,
+    input logic                           overflow_take,
+    input logic                           alloc_valid,
+    input logic        [      MSHR_W-1:0] alloc_index,
+    input logic                           append_valid,
+    input logic                           append_overflow,
+    input logic        [        MSHR_W:0] free_count,
+    input logic                           start_take,
+    input logic        [      MSHR_W-1:0] start_index,
+    input logic                           release_valid,
+    input logic        [      MSHR_W-1:0] release_index,
     // install
-    input logic                     install_valid,
-    input line_t                    install_line,
+    input logic                           install_valid,
+    input line_t                          install_line,
     input logic        [$clog2(WAYS)-1:0] install_way,
     // replay hand-off
-    input logic                     deliver_take,
-    input fetch_req_t               deliver,
+    input logic                           deliver_take,
+    input fetch_req_t                     deliver,
     // AXI4 master
-    input axi_req_t                 axi_req,
-    input axi_rsp_t                 axi_rsp
+    input axi_req_t                       axi_req,
+    input axi_rsp_t                       axi_rsp
 );
 
   typedef enum int {
@@ -92,6 +92,7 @@ module tb_reads
   longint beats[KINDS] = '{default: 0};
   longint other_in_register = 0;  // same line still in a register whose walk has started
   longint other_cached = 0;  // the monitor's copy of the tags holds the line
+  longint other_uncached = 0;  // read before and never installed
   longint relookups = 0;
   longint overflow_appends = 0;
   longint full_cycles = 0;
@@ -195,8 +196,7 @@ module tb_reads
         else if (urgent && s1_valid) begin
           stall_replay++;
           if (!lookup_to_s2) stall_replay_miss++;
-        end
-        else if (overflow_valid && free_any) stall_overflow++;
+        end else if (overflow_valid && free_any) stall_overflow++;
         else stall_other++;
       end else begin
         bit waiting;
@@ -246,7 +246,7 @@ module tb_reads
 
       // allocation and its cause
       if (alloc_valid) begin
-        kind_e kind;
+        kind_e  kind;
         cause_e cause;
         kind  = kind_of(lookup);
         cause = cause_of(lookup);
@@ -264,6 +264,7 @@ module tb_reads
             in_cache = 1;
           if (in_register) other_in_register++;
           if (in_cache) other_cached++;
+          if (!in_register && !in_cache) other_uncached++;
         end
         line_state[int'(lookup.line)] = L_READ;
         reg_live[alloc_index] = 1'b1;
@@ -312,9 +313,9 @@ module tb_reads
 
   function automatic string kind_name(int kind);
     case (kind)
-      K_TLAS: return "TLAS node";
-      K_INST: return "instance record";
-      K_BLAS: return "BLAS node";
+      K_TLAS:  return "TLAS node";
+      K_INST:  return "instance record";
+      K_BLAS:  return "BLAS node";
       default: return "triangle line";
     endcase
   endfunction
@@ -338,31 +339,47 @@ module tb_reads
     end
     $display("READS %-16s %8s %8s %8d %16s %16s %16s %16s %10d", "stack fill", "", "", fill_reads,
              "", "", "", "", fill_beats * BEAT_BITS / 8);
-    $display("READS total %0d line reads for %0d lookups (%0d of them again after a full register), %0d stack fills, %0d spill writes",
-             total_reads, total_lookups, relookups, fill_reads, spill_writes);
-    $display("READS other: %0d with the line still in a register whose walk has started, %0d with the line in the cache",
-             other_in_register, other_cached);
+    $display(
+        "READS total %0d line reads for %0d lookups (%0d of them again after a full register), %0d stack fills, %0d spill writes",
+        total_reads, total_lookups, relookups, fill_reads, spill_writes);
+    $display(
+        "READS other: %0d with the line still in a register whose walk has started, %0d with the line in the cache, %0d read before and never installed",
+        other_in_register, other_cached, other_uncached);
     $display("READS no free miss register in %0d cycles, %0d lookups sent to the overflow list",
              full_cycles, overflow_appends);
-    $display("READS read bus while a node read waits: %0d cycles busy, %0d idle; busy in %0d of %0d cycles",
-             busy_waiting, idle_waiting, busy_total, cycle);
+    $display(
+        "READS read bus while a node read waits: %0d cycles busy, %0d idle; busy in %0d of %0d cycles",
+        busy_waiting, idle_waiting, busy_total, cycle);
     if (read_latency_count > 0 && hit_loop_count > 0 && miss_loop_count > 0)
-      $display("READS mean node read %0.1f cycles from AR to RLAST, hit loop %0.1f cycles (at least %0d), replay to next lookup %0.1f cycles",
-               real'(read_latency_sum) / real'(read_latency_count),
-               real'(hit_loop_sum) / real'(hit_loop_count), hit_loop_min,
-               real'(miss_loop_sum) / real'(miss_loop_count));
+      $display(
+          "READS mean node read %0.1f cycles from AR to RLAST, hit loop %0.1f cycles (at least %0d), replay to next lookup %0.1f cycles",
+          real'(read_latency_sum) / real'(read_latency_count),
+          real'(hit_loop_sum) / real'(hit_loop_count),
+          hit_loop_min,
+          real'(miss_loop_sum) / real'(miss_loop_count)
+      );
     if (wait_count > 0)
-      $display("READS scheduler: mean wait %0.1f cycles from push to pick, %0.1f rays waiting, picks in %0d cycles, none offered in %0d (%0d of them with a ray pushed 8 or more cycles before)",
-               real'(wait_sum) / real'(wait_count), real'(queued_sum) / real'(cycle), pick_cycles,
-               no_pick, no_pick_queued);
-    $display("READS pick refused in %0d cycles: %0d with S2 held, %0d for a replay delivery (%0d with a miss in S1), %0d for a released ray, %0d other",
-             stall_held + stall_replay + stall_overflow + stall_other, stall_held, stall_replay,
-             stall_replay_miss, stall_overflow, stall_other);
+      $display(
+          "READS scheduler: mean wait %0.1f cycles from push to pick, %0.1f rays waiting, picks in %0d cycles, none offered in %0d (%0d of them with a ray pushed 8 or more cycles before)",
+          real'(wait_sum) / real'(wait_count),
+          real'(queued_sum) / real'(cycle),
+          pick_cycles,
+          no_pick,
+          no_pick_queued
+      );
+    $display(
+        "READS pick refused in %0d cycles: %0d with S2 held, %0d for a replay delivery (%0d with a miss in S1), %0d for a released ray, %0d other",
+        stall_held + stall_replay + stall_overflow + stall_other, stall_held, stall_replay,
+        stall_replay_miss, stall_overflow, stall_other);
     if (hold_count > 0)
-      $display("READS miss register held %0.1f cycles: %0.1f in the AR queue, %0.1f in memory, %0.1f waiting for replay, %0.1f in the walk",
-               real'(hold_sum[0] + hold_sum[1] + hold_sum[2] + hold_sum[3]) / real'(hold_count),
-               real'(hold_sum[0]) / real'(hold_count), real'(hold_sum[1]) / real'(hold_count),
-               real'(hold_sum[2]) / real'(hold_count), real'(hold_sum[3]) / real'(hold_count));
+      $display(
+          "READS miss register held %0.1f cycles: %0.1f in the AR queue, %0.1f in memory, %0.1f waiting for replay, %0.1f in the walk",
+          real'(hold_sum[0] + hold_sum[1] + hold_sum[2] + hold_sum[3]) / real'(hold_count),
+          real'(hold_sum[0]) / real'(hold_count),
+          real'(hold_sum[1]) / real'(hold_count),
+          real'(hold_sum[2]) / real'(hold_count),
+          real'(hold_sum[3]) / real'(hold_count)
+      );
   end
 
 endmodule
