@@ -579,8 +579,9 @@ int main(int argc, char **argv)
   printf("hit rate %.2f%% (lookups without a read of their own)\n", 100.0 * hit_rate);
   printf("bytes read a visit %.2f, bandwidth ceiling %.3f visits per cycle at 32 B/cycle\n",
          bytes_per_visit, ceiling);
-  printf("simulated %.3f visits per cycle (%ld cycles)\n", (double)lookups / last_done, last_done);
-  printf("bandwidth ceiling %s the 0.8 visits per cycle target\n",
-         ceiling >= 0.8 ? "meets" : "is BELOW");
+  double simulated = (double)lookups / last_done;
+  printf("simulated %.3f visits per cycle (%ld cycles)\n", simulated, last_done);
+  printf("simulated figure %s the 0.8 visits per cycle target\n",
+         simulated >= 0.8 ? "meets" : "is BELOW");
   return 0;
 }
