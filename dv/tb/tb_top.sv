@@ -42,6 +42,15 @@ module tb_top;
   import "DPI-C" function longint tb_errors();
   import "DPI-C" function void tb_list_events(int limit);
   import "DPI-C" function void tb_summary();
+  import "DPI-C" function void tb_set_cycle(longint cycle);
+  import "DPI-C" function int unsigned tb_cover_take();
+  import "DPI-C" function void tb_stack_error(int code, longint address, longint issued);
+  import "DPI-C" function longint tb_stack_outcome(int kind, int logged);
+  import "DPI-C" function void tb_mem_poison(longint address);
+  import "DPI-C" function int tb_optional_left();
+  import "DPI-C" function longint tb_optional_count(int code);
+  import "DPI-C" function longint tb_visit_slack(int kind);
+  import "DPI-C" function longint tb_reread_slack();
 
   // REGISTER MAP
 
@@ -227,14 +236,22 @@ module tb_top;
       int sent;
       longint due;
       int error_beat;
+      longint issued;
     } burst_t;
     burst_t reads[$];
     bit node_busy[128];
-    axi_ax_t aw_queue[$];
+    typedef struct {
+      axi_ax_t ax;
+      longint issued;
+    } aw_entry_t;
+    aw_entry_t aw_queue[$];
     axi_w_t w_queue[$];
     typedef struct {
       longint due;
       logic [7:0] id;
+      logic [1:0] resp;
+      longint addr;
+      longint issued;
     } b_entry_t;
     b_entry_t b_queue[$];
 
@@ -244,14 +261,23 @@ module tb_top;
     int r_burst;  // index into reads of the beat on R
     bit b_valid;
     axi_b_t b;
+    longint b_addr, b_issued;
     real ar_chance, aw_chance, w_chance;
+    real spill_error, fill_error, b_late;
     longint window_base, window_limit, spill_base;
     longint node_reads, fill_reads, spill_writes, beats;
+    longint spill_errors, fill_errors;
+    longint ar_seen, aw_seen;  // first cycle of the address now presented
 
     function new();
       ar_chance = tb_cfg("ar_ready", 0.9);
       aw_chance = tb_cfg("aw_ready", 0.9);
       w_chance = tb_cfg("w_ready", 0.9);
+      spill_error = tb_cfg("spill_error", 0.0);
+      fill_error = tb_cfg("fill_error", 0.0);
+      b_late = tb_cfg("b_late", 0.0);
+      spill_errors = 0;
+      fill_errors = 0;
       window_base = tb_window_base();
       window_limit = tb_window_limit();
       spill_base = tb_spill_base();
@@ -272,6 +298,8 @@ module tb_top;
       node_reads = 0;
       fill_reads = 0;
       spill_writes = 0;
+      ar_seen = -1;
+      aw_seen = -1;
     endfunction
 
     function automatic void check_ar(axi_ax_t ar);
@@ -313,9 +341,13 @@ module tb_top;
 
     function automatic void tick(axi_req_t req);
       // AR
+      if (req.ar_valid && ar_seen < 0) ar_seen = cycle;
+      if (req.aw_valid && aw_seen < 0) aw_seen = cycle;
       if (req.ar_valid && ar_ready) begin
         burst_t burst;
         check_ar(req.ar);
+        burst.issued = ar_seen;
+        ar_seen = -1;
         burst.id = req.ar.id;
         burst.addr = longint'(req.ar.addr);
         burst.beats = int'(req.ar.len) + 1;
@@ -329,6 +361,7 @@ module tb_top;
           tb_node_read(burst.addr);
         end else begin
           fill_reads++;
+          if (draw(fill_error)) burst.error_beat = 0;
         end
         reads.push_back(burst);
       end
@@ -336,6 +369,13 @@ module tb_top;
       // R
       if (r_valid && req.r_ready) begin
         beats++;
+        if (r.resp != AXI_RESP_OKAY) begin
+          tb_cover_read_error(reads[r_burst].id == AXI_ID_FILL, reads[r_burst].sent);
+          if (reads[r_burst].id == AXI_ID_FILL) begin
+            fill_errors++;
+            tb_stack_error(int'(ST_AXI_READ), reads[r_burst].addr, reads[r_burst].issued);
+          end
+        end
         reads[r_burst].sent++;
         if (reads[r_burst].sent == reads[r_burst].beats) begin
           if (reads[r_burst].id < 128) node_busy[reads[r_burst].id[6:0]] = 0;
@@ -347,34 +387,52 @@ module tb_top;
 
       // AW, W and B
       if (req.aw_valid && aw_ready) begin
+        aw_entry_t entry;
         check_aw(req.aw);
-        aw_queue.push_back(req.aw);
+        entry.ax = req.aw;
+        entry.issued = aw_seen;
+        aw_seen = -1;
+        aw_queue.push_back(entry);
       end
       if (req.w_valid && w_ready) begin
         if (req.w.strb != '1 || !req.w.last) fail("W beat without full strobes or WLAST");
         w_queue.push_back(req.w);
       end
       while (aw_queue.size() > 0 && w_queue.size() > 0) begin
-        axi_ax_t aw;
+        aw_entry_t aw;
         axi_w_t w;
         b_entry_t entry;
         aw = aw_queue.pop_front();
         w = w_queue.pop_front();
-        if (tb_mem_write(longint'(aw.addr), w.data, w.strb) != 0)
-          fail($sformatf("spill write at %h refused by the memory", aw.addr));
+        entry.resp = draw(spill_error) ? 2'b10 : AXI_RESP_OKAY;
+        // a failed write stores references that no correct walk can use
+        if (entry.resp != AXI_RESP_OKAY) tb_mem_poison(longint'(aw.ax.addr));
+        else if (tb_mem_write(longint'(aw.ax.addr), w.data, w.strb) != 0)
+          fail($sformatf("spill write at %h refused by the memory", aw.ax.addr));
         spill_writes++;
         entry.due = cycle + 20 + longint'($urandom % 200);
+        if (draw(b_late)) entry.due += 800 + longint'($urandom % 2000);
         if (b_queue.size() > 0 && b_queue[$].due > entry.due) entry.due = b_queue[$].due;
-        entry.id = aw.id;
+        entry.id = aw.ax.id;
+        entry.addr = longint'(aw.ax.addr);
+        entry.issued = aw.issued;
         b_queue.push_back(entry);
       end
-      if (b_valid && req.b_ready) b_valid = 0;
+      if (b_valid && req.b_ready) begin
+        b_valid = 0;
+        if (b.resp != AXI_RESP_OKAY) begin
+          spill_errors++;
+          tb_stack_error(int'(ST_AXI_WRITE), b_addr, b_issued);
+        end
+      end
       if (!b_valid && b_queue.size() > 0 && b_queue[0].due <= cycle) begin
         b_entry_t entry;
         entry = b_queue.pop_front();
         b_valid = 1;
         b.id = entry.id;
-        b.resp = AXI_RESP_OKAY;
+        b.resp = entry.resp;
+        b_addr = entry.addr;
+        b_issued = entry.issued;
       end
 
       ar_ready = draw(ar_chance);
@@ -405,6 +463,7 @@ module tb_top;
       r.last = (reads[r_burst].sent + 1 == reads[r_burst].beats);
       r.resp = (reads[r_burst].error_beat == reads[r_burst].sent || status == 2) ? 2'b10 :
           AXI_RESP_OKAY;
+      if (r.resp != AXI_RESP_OKAY && r.id == AXI_ID_FILL) r.data = {8{32'hDEAD_BEEF}};
       r_valid = 1;
     endfunction
   endclass
@@ -536,6 +595,25 @@ module tb_top;
       .apb_rsp     (apb_rsp),
       .irq         (irq)
   );
+
+  // COVER POINTS
+
+  tb_cover u_cover (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ray_valid (ray_valid),
+      .ray_ready (ray_ready),
+      .ray       (ray),
+      .resp_valid(resp_valid),
+      .resp_ready(resp_ready),
+      .resp      (resp),
+      .axi_req   (axi_req),
+      .axi_rsp   (axi_rsp)
+  );
+
+  function automatic void tb_cover_read_error(bit fill, int beat);
+    u_cover.sample_read_error(fill, beat);
+  endfunction
 
   // LATENCY MONITOR
 
@@ -690,6 +768,7 @@ module tb_top;
         if (!apb.rdata[31]) fail("LOG_HEAD0 not valid while entries are counted");
       end
       OP_LOG_HEAD1: begin
+        u_cover.sample_log(int'(log_head0[27:24]));
         void'(tb_log_entry(int'(log_head0[27:24]), int'(log_head0[23:16]), int'(log_head0[15:0]),
                            apb.rdata));
         log_reads_left--;
@@ -715,15 +794,26 @@ module tb_top;
     endcase
   endfunction
 
+  function automatic void check_minimum(string name, longint count);
+    real minimum;
+    minimum = tb_cfg({"expect_min_", name}, 0);
+    if (real'(count) < minimum) fail($sformatf("%s seen %0d times, at least %0.0f expected", name,
+                                               count, minimum));
+  endfunction
+
   function automatic void compare_final();
     longint box, tri_lines, xform, accepted;
     for (int c = 2; c < 16; c++) begin
-      longint got, want;
+      longint got, want, extra;
       got = longint'(final_values[$sformatf("%h", R_ERR_COUNT + 12'(4 * c))]);
       want = tb_expected_count(c);
-      if (got != want) fail($sformatf("ERR_COUNT[%0d] is %0d, model expects %0d", c, got, want));
+      extra = tb_optional_count(c);
+      if (got < want || got > want + extra)
+        fail($sformatf("ERR_COUNT[%0d] is %0d, model expects %0d plus up to %0d", c, got, want,
+                       extra));
     end
-    if (longint'(tb_events_left()) != dropped_seen)
+    if (dropped_seen < longint'(tb_events_left()) ||
+        dropped_seen > longint'(tb_events_left() + tb_optional_left()))
       fail($sformatf("%0d expected events never logged, %0d dropped", tb_events_left(),
                      dropped_seen));
     if (tb_events_left() != 0 && dropped_seen == 0) tb_list_events(10);
@@ -731,13 +821,19 @@ module tb_top;
     tri_lines = longint'(final_values[$sformatf("%h", R_PERF_TRI)]);
     xform = longint'(final_values[$sformatf("%h", R_PERF_XFORM)]);
     accepted = longint'(final_values[$sformatf("%h", R_PERF_ACCEPTED)]);
-    if (box != tb_expected_visits(0))
-      fail($sformatf("PERF_VISITS_BOX %0d, model %0d", box, tb_expected_visits(0)));
-    if (tri_lines != tb_expected_visits(1) + tb_expected_rereads())
-      fail($sformatf("PERF_VISITS_TRI %0d, model %0d plus %0d re-reads", tri_lines,
-                     tb_expected_visits(1), tb_expected_rereads()));
-    if (xform != tb_expected_visits(2))
-      fail($sformatf("PERF_VISITS_XFORM %0d, model %0d", xform, tb_expected_visits(2)));
+    // rays ended early by a stack error make only the upper bound exact
+    if (box > tb_expected_visits(0) || box < tb_expected_visits(0) - tb_visit_slack(0))
+      fail($sformatf("PERF_VISITS_BOX %0d, model %0d less up to %0d", box, tb_expected_visits(0),
+                     tb_visit_slack(0)));
+    if (tri_lines > tb_expected_visits(1) + tb_expected_rereads() ||
+        tri_lines < tb_expected_visits(1) + tb_expected_rereads() - tb_visit_slack(1) -
+        tb_reread_slack())
+      fail($sformatf("PERF_VISITS_TRI %0d, model %0d plus %0d re-reads less up to %0d", tri_lines,
+                     tb_expected_visits(1), tb_expected_rereads(),
+                     tb_visit_slack(1) + tb_reread_slack()));
+    if (xform > tb_expected_visits(2) || xform < tb_expected_visits(2) - tb_visit_slack(2))
+      fail($sformatf("PERF_VISITS_XFORM %0d, model %0d less up to %0d", xform,
+                     tb_expected_visits(2), tb_visit_slack(2)));
     if (accepted != tb_accepted_good() && accepted != tb_accepted_all())
       fail($sformatf("PERF_RAYS_ACCEPTED %0d, model %0d good of %0d", accepted,
                      tb_accepted_good(), tb_accepted_all()));
@@ -764,6 +860,13 @@ module tb_top;
              memory.spill_writes);
     $display("triangle candidates resumed %0d, their line read again from memory %0d",
              tb_resumed_triangles(), tb_reread_after_resume());
+    $display("stack errors: %0d spill writes, %0d fills; rays ended %0d and %0d, logged only %0d and %0d",
+             memory.spill_errors, memory.fill_errors, tb_stack_outcome(0, 0),
+             tb_stack_outcome(1, 0), tb_stack_outcome(0, 1), tb_stack_outcome(1, 1));
+    check_minimum("write_end", tb_stack_outcome(0, 0));
+    check_minimum("write_log", tb_stack_outcome(0, 1));
+    check_minimum("fill_end", tb_stack_outcome(1, 0));
+    check_minimum("fill_log", tb_stack_outcome(1, 1));
     if (tb_reread_after_resume() < longint'(tb_cfg("expect_min_reread", 0)))
       fail($sformatf("only %0d resumed candidates found their line evicted", tb_reread_after_resume()));
     if (measure) begin
@@ -772,6 +875,9 @@ module tb_top;
       $display("MEASURE visits %0d cycles %0d visits_per_cycle %0.3f good_rays %0d rays_per_kcycle %0.2f",
                box + tri_lines + xform, cycles, real'(box + tri_lines + xform) / real'(cycles),
                tb_accepted_case_good(), 1000.0 * real'(tb_accepted_case_good()) / real'(cycles));
+      $display("FIGURE visits_per_cycle %0.3f", real'(box + tri_lines + xform) / real'(cycles));
+      $display("FIGURE good_rays_per_kcycle %0.2f",
+               1000.0 * real'(tb_accepted_case_good()) / real'(cycles));
     end
   endfunction
 
@@ -876,8 +982,10 @@ module tb_top;
         if (!ray_ready || !resume_ready) fail("a port is not ready in the first cycle after reset");
       end
 
+      tb_set_cycle(cycle);
       ray_fire = ray_valid && ray_ready;
       resume_fire = resume_valid && resume_ready;
+      if (resume_fire) u_cover.sample_resume(shader.current.cmd, shader.current.dup);
       resp_fire = resp_valid && resp_ready;
       resp_seen = resp;
       if (ray_fire || resp_fire || (axi_rsp.r_valid && axi_req.r_ready)) last_progress = cycle;
@@ -886,6 +994,7 @@ module tb_top;
       shader.resume_tick(resume_fire);
       shader.resp_tick(resp_fire, resp_seen);
       memory.tick(axi_req);
+      u_cover.sample_events(tb_cover_take());
       apb.tick(apb_rsp);
       if (apb.done) apb_done();
 

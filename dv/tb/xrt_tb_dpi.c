@@ -18,13 +18,44 @@ typedef struct {
   xrt_resp_t final;
   uint32_t visits[3];
   uint32_t rereads;
+  uint32_t cover;  /* cover events of the model walk, COVER_* bits */
 } expect_t;
 
 typedef struct {
   int code;
   int tag;  /* -1 when the log entry's tag is not predicted */
   uint32_t info;
+  int optional;  /* timing decides whether it is logged */
 } event_t;
+
+/* Cover events, one bit each, collected by tb_cover_take */
+enum {
+  COVER_PLANE_POS_ZERO,
+  COVER_PLANE_NEG_ZERO,
+  COVER_ANCESTOR_REF,
+  COVER_ANCESTOR_VISIT_LIMIT,
+  COVER_RESUME_REREAD,
+  COVER_RESUME_REREAD_BLAS,
+  COVER_INST_FORCE_OPAQUE,
+  COVER_INST_FORCE_NON_OPAQUE,
+  COVER_INST_DISABLE_CULL,
+  COVER_INST_FLIP_FACING,
+  COVER_INST_BOTH_FORCE,
+  COVER_INST_MASKED_OUT,
+  COVER_WRITE_ERROR_END,
+  COVER_WRITE_ERROR_LOG,
+  COVER_FILL_ERROR_END,
+  COVER_FILL_ERROR_LOG,
+  COVER_BAD_MATRIX
+};
+
+/* Stack errors delivered to a slot whose ray has not yet given its final response */
+#define MAX_SLOT_ERRORS 8
+typedef struct {
+  int count;
+  int code[MAX_SLOT_ERRORS];
+  uint32_t addr[MAX_SLOT_ERRORS];
+} slot_errors_t;
 
 static xrt_cfg_t cfg;
 static xrt_scene_t scene;
@@ -43,6 +74,12 @@ static int num_events, cap_events;
 static long expected_count[16];
 static long expected_visits[3], expected_rereads, accepted_good, accepted_all, finals_since_reset;
 static long accepted_case_good;  /* good rays of the case file, for measurements */
+static long optional_count[16], visit_slack[3], reread_slack;
+static long long now;
+static long long final_cycle[256];
+static slot_errors_t slot_errors[256];
+static long stack_outcome[2][2];  /* [write, fill][ended, logged] */
+static uint32_t cover_pending;
 static int last_seq[256];
 static long errors_reported;
 
@@ -51,6 +88,7 @@ static long errors_reported;
 static struct {
   int tag;
   uint32_t line;
+  int blas;
 } await_list[MAX_AWAIT];
 static int num_await;
 static long resumed_triangles, reread_after_resume;
@@ -101,8 +139,10 @@ int tb_init(const char *path)
   expect = calloc(num_rays + MAX_SPECIAL, sizeof *expect);
   window_bytes = scene.window_limit - scene.window_base;
   visited_lines = calloc(window_bytes / 128 + 1, 1);
-  for (int i = 0; i < 256; i++)
+  for (int i = 0; i < 256; i++) {
     last_seq[i] = -1;
+    final_cycle[i] = -1;
+  }
   printf("case %s: %d rays, window 0x%llx..0x%llx, spill 0x%llx, %d triangles, %d instances\n",
          path, num_rays, (unsigned long long)scene.window_base,
          (unsigned long long)scene.window_limit, (unsigned long long)scene.spill_base,
@@ -157,7 +197,7 @@ unsigned int tb_ray_word(int index, int field)
 
 /* EXPECTATIONS */
 
-static void add_event(int code, int tag, uint32_t info)
+static void add_event_opt(int code, int tag, uint32_t info, int optional)
 {
   if (num_events == cap_events) {
     cap_events = cap_events ? 2 * cap_events : 1024;
@@ -166,8 +206,25 @@ static void add_event(int code, int tag, uint32_t info)
   events[num_events].code = code;
   events[num_events].tag = tag;
   events[num_events].info = info;
+  events[num_events].optional = optional;
   num_events++;
-  expected_count[code]++;
+  if (optional)
+    optional_count[code]++;
+  else
+    expected_count[code]++;
+}
+
+static void add_event(int code, int tag, uint32_t info) { add_event_opt(code, tag, info, 0); }
+
+/* Required events of a ray that ended early become optional */
+static void relax_events(int tag)
+{
+  for (int i = 0; i < num_events; i++)
+    if (events[i].tag == tag && !events[i].optional) {
+      events[i].optional = 1;
+      expected_count[events[i].code]--;
+      optional_count[events[i].code]++;
+    }
 }
 
 int tb_ray_accepted(int index)
@@ -197,6 +254,24 @@ int tb_ray_accepted(int index)
   }
   e->rereads = walk.rereads;
   expected_rereads += walk.rereads;
+  e->cover = 0;
+  if (walk.plane_zero[0])
+    e->cover |= 1u << COVER_PLANE_POS_ZERO;
+  if (walk.plane_zero[1])
+    e->cover |= 1u << COVER_PLANE_NEG_ZERO;
+  if (walk.revisits) {
+    e->cover |= 1u << COVER_ANCESTOR_REF;
+    if (e->final.status == XRT_VISIT_LIMIT)
+      e->cover |= 1u << COVER_ANCESTOR_VISIT_LIMIT;
+  }
+  for (int f = 0; f < 5; f++)
+    if (walk.inst_flag_tests[f])
+      e->cover |= 1u << (COVER_INST_FORCE_OPAQUE + f);
+  if (walk.masked_instances)
+    e->cover |= 1u << COVER_INST_MASKED_OUT;
+  for (int i = 0; i < walk.num_events; i++)
+    if (walk.events[i].code == XRT_BAD_MATRIX)
+      e->cover |= 1u << COVER_BAD_MATRIX;
   accepted_all++;
   if (!xrt_intake_status(ray)) {
     accepted_good++;
@@ -222,8 +297,95 @@ void tb_reset(void)
   memset(expected_count, 0, sizeof expected_count);
   memset(expected_visits, 0, sizeof expected_visits);
   expected_rereads = accepted_good = accepted_all = finals_since_reset = accepted_case_good = 0;
-  for (int i = 0; i < 256; i++)
+  memset(optional_count, 0, sizeof optional_count);
+  memset(visit_slack, 0, sizeof visit_slack);
+  reread_slack = 0;
+  memset(slot_errors, 0, sizeof slot_errors);
+  for (int i = 0; i < 256; i++) {
     last_seq[i] = -1;
+    final_cycle[i] = -1;
+  }
+}
+
+void tb_set_cycle(long long cycle) { now = cycle; }
+
+unsigned int tb_cover_take(void)
+{
+  uint32_t bits = cover_pending;
+  cover_pending = 0;
+  return bits;
+}
+
+/* STACK ERRORS */
+
+static int stack_kind(int code) { return code == XRT_AXI_WRITE ? 0 : 1; }
+
+/* An error response on a spill write (AXI_WRITE) or a fill read (AXI_READ)
+   reached the unit. The transfer was presented at cycle issued. When the
+   slot's ray gave its final response after that, the ray has ended and the
+   error is only logged. Otherwise the slot's next final response decides. */
+void tb_stack_error(int code, long long address, long long issued)
+{
+  uint64_t offset = (uint64_t)address - scene.spill_base;
+  int slot = (int)(offset / 1024) & 0xFF;
+  if (final_cycle[slot] >= issued) {
+    add_event(code, -1, (uint32_t)address);
+    stack_outcome[stack_kind(code)][1]++;
+    cover_pending |= 1u << (code == XRT_AXI_WRITE ? COVER_WRITE_ERROR_LOG : COVER_FILL_ERROR_LOG);
+    return;
+  }
+  slot_errors_t *p = &slot_errors[slot];
+  if (p->count == MAX_SLOT_ERRORS) {
+    note("more than %d stack errors on slot %d", MAX_SLOT_ERRORS, slot);
+    return;
+  }
+  p->code[p->count] = code;
+  p->addr[p->count] = (uint32_t)address;
+  p->count++;
+}
+
+long tb_stack_outcome(int kind, int logged) { return stack_outcome[kind & 1][logged & 1]; }
+
+/* Returns 1 when the final response is a stack ending that the errors allow */
+static int resolve_stack_errors(expect_t *e, int tag, int slot, int status)
+{
+  slot_errors_t *p = &slot_errors[slot];
+  int count = p->count;
+  p->count = 0;
+  if (count == 0)
+    return 0;
+  int matches = 0;
+  for (int i = 0; i < count; i++)
+    if (p->code[i] == status)
+      matches = 1;
+  if (matches && status != e->final.status) {
+    /* The ray ended at the step after one of the errors. Its walk stopped
+       early, so what the model expects after that point may not happen. */
+    relax_events(tag);
+    add_event(status, tag, 0);
+    for (int i = 0; i < count; i++)
+      add_event_opt(p->code[i], -1, p->addr[i], 1);
+    for (int k = 0; k < 3; k++)
+      visit_slack[k] += e->visits[k];
+    reread_slack += e->rereads;
+    stack_outcome[stack_kind(status)][0]++;
+    cover_pending |= 1u << (status == XRT_AXI_WRITE ? COVER_WRITE_ERROR_END : COVER_FILL_ERROR_END);
+    return 1;
+  }
+  /* The ray ended for another reason first: every error is only logged. A
+     stack code that equals the model's own ending cannot be told apart. */
+  int ambiguous = matches;
+  if (ambiguous) {
+    relax_events(tag);
+    add_event_opt(status, tag, 0, 1);
+  }
+  for (int i = 0; i < count; i++) {
+    add_event_opt(p->code[i], -1, p->addr[i], ambiguous);
+    stack_outcome[stack_kind(p->code[i])][1]++;
+    cover_pending |= 1u << (p->code[i] == XRT_AXI_WRITE ? COVER_WRITE_ERROR_LOG
+                                                          : COVER_FILL_ERROR_LOG);
+  }
+  return 0;
 }
 
 
@@ -291,6 +453,24 @@ int tb_check_resp(int kind, int tag, int slot, int seq, int status, int hit, uns
   }
 
   const xrt_resp_t *want = &e->final;
+  int intake = want->status >= XRT_BAD_ORIGIN && want->status <= XRT_MASK_ZERO;
+  if (!intake) {
+    final_cycle[slot & 0xFF] = now;
+    if (resolve_stack_errors(e, tag, slot & 0xFF, status)) {
+      static const xrt_hit_t none;
+      if (hit)
+        note("tag %d: stack ending %s with hit = 1", tag, xrt_status_name(status));
+      compare_fields(tag, "final", &none, t, u, v, prim_id, prim_kind, front, inst_valid,
+                     inst_id, user_id);
+      if (e->slot >= 0 && slot != e->slot)
+        note("tag %d final from slot %d, candidates from slot %d", tag, slot, e->slot);
+      e->state = 2;
+      finals_since_reset++;
+      cover_pending |= e->cover;
+      return 1;
+    }
+  }
+  cover_pending |= e->cover;
   if (e->next != e->num_cands)
     note("tag %d: final response after %d of %d candidates", tag, e->next, e->num_cands);
   if (status != want->status)
@@ -332,6 +512,7 @@ void tb_resume_sent(int tag)
   resumed_triangles++;
   await_list[num_await].tag = tag;
   await_list[num_await].line = cand->line;
+  await_list[num_await].blas = cand->fields.inst_valid;
   num_await++;
 }
 
@@ -341,6 +522,9 @@ void tb_node_read(long long address)
   for (int i = 0; i < num_await; i++)
     if (await_list[i].line == line) {
       reread_after_resume++;
+      cover_pending |= 1u << COVER_RESUME_REREAD;
+      if (await_list[i].blas)
+        cover_pending |= 1u << COVER_RESUME_REREAD_BLAS;
       await_list[i--] = await_list[--num_await];
     }
 }
@@ -381,6 +565,18 @@ int tb_mem_write(long long address, const svBitVecVal *data, unsigned int strobe
   return 0;
 }
 
+/* A failed spill write leaves references that end any walk that uses them */
+void tb_mem_poison(long long address)
+{
+  uint64_t addr = (uint64_t)address;
+  if (!in_spill(addr, 32))
+    return;
+  for (int i = 0; i < 32; i += 4) {
+    uint32_t word = 0xDEADBEEFu;
+    memcpy(&scene.image[addr - scene.window_base + i], &word, 4);
+  }
+}
+
 /* A node read of a line that no accepted ray visits in the model */
 int tb_line_expected(long long address)
 {
@@ -400,24 +596,52 @@ int tb_line_error(long long address)
 
 int tb_log_entry(int code, int slot, int tag, unsigned int info)
 {
+  for (int pass = 0; pass < 2; pass++)
   for (int i = 0; i < num_events; i++) {
     event_t *e = &events[i];
-    if (e->code == code && e->info == info && (e->tag < 0 || e->tag == tag)) {
+    if (e->optional == pass && e->code == code && e->info == info &&
+        (e->tag < 0 || e->tag == tag)) {
       if (code >= XRT_BAD_ORIGIN && code <= XRT_MASK_ZERO && slot != 0)
         note("log entry %s tag %d with slot %d", xrt_status_name(code), tag, slot);
       *e = events[--num_events];
       return 0;
     }
   }
+  /* A stack error of a ray still walking, logged before the ray's final response */
+  if (code == XRT_AXI_WRITE || code == XRT_AXI_READ)
+    for (int s = 0; s < 256; s++) {
+      slot_errors_t *p = &slot_errors[s];
+      for (int i = 0; i < p->count; i++)
+        if (p->code[i] == code && p->addr[i] == info) {
+          p->count--;
+          p->code[i] = p->code[p->count];
+          p->addr[i] = p->addr[p->count];
+          expected_count[code]++;
+          stack_outcome[stack_kind(code)][1]++;
+          cover_pending |= 1u << (code == XRT_AXI_WRITE ? COVER_WRITE_ERROR_LOG
+                                                         : COVER_FILL_ERROR_LOG);
+          return 0;
+        }
+    }
   note("log entry code %s slot %d tag %d info %08x matches no expected event",
        xrt_status_name(code), slot, tag, info);
   return 1;
 }
 
-int tb_events_left(void) { return num_events; }
+int tb_events_left(void)
+{
+  int left = 0;
+  for (int i = 0; i < num_events; i++)
+    left += !events[i].optional;
+  return left;
+}
+int tb_optional_left(void) { return num_events - tb_events_left(); }
 long long tb_expected_count(int code) { return expected_count[code & 15]; }
+long long tb_optional_count(int code) { return optional_count[code & 15]; }
 long long tb_expected_visits(int kind) { return expected_visits[kind]; }
+long long tb_visit_slack(int kind) { return visit_slack[kind]; }
 long long tb_expected_rereads(void) { return expected_rereads; }
+long long tb_reread_slack(void) { return reread_slack; }
 long long tb_accepted_good(void) { return accepted_good; }
 long long tb_accepted_all(void) { return accepted_all; }
 long long tb_accepted_case_good(void) { return accepted_case_good; }
@@ -427,8 +651,9 @@ long long tb_errors(void) { return errors_reported; }
 void tb_list_events(int limit)
 {
   for (int i = 0; i < num_events && i < limit; i++)
-    printf("  unlogged event %s tag %d info %08x\n", xrt_status_name(events[i].code),
-           events[i].tag, events[i].info);
+    if (!events[i].optional)
+      printf("  unlogged event %s tag %d info %08x\n", xrt_status_name(events[i].code),
+             events[i].tag, events[i].info);
 }
 
 void tb_summary(void)

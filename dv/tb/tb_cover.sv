@@ -1,0 +1,197 @@
+module tb_cover
+  import xrt_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    input logic     ray_valid,
+    input logic     ray_ready,
+    input ray_req_t ray,
+    input logic     resp_valid,
+    input logic     resp_ready,
+    input resp_t    resp,
+    input axi_req_t axi_req,
+    input axi_rsp_t axi_rsp
+);
+
+  // MODEL EVENTS
+
+  // Bit numbers of the cover events reported by the DPI side
+  typedef enum int {
+    EV_PLANE_POS_ZERO        = 0,
+    EV_PLANE_NEG_ZERO        = 1,
+    EV_ANCESTOR_REF          = 2,
+    EV_ANCESTOR_VISIT_LIMIT  = 3,
+    EV_RESUME_REREAD         = 4,
+    EV_RESUME_REREAD_BLAS    = 5,
+    EV_INST_FORCE_OPAQUE     = 6,
+    EV_INST_FORCE_NON_OPAQUE = 7,
+    EV_INST_DISABLE_CULL     = 8,
+    EV_INST_FLIP_FACING      = 9,
+    EV_INST_BOTH_FORCE       = 10,
+    EV_INST_MASKED_OUT       = 11,
+    EV_WRITE_ERROR_END       = 12,
+    EV_WRITE_ERROR_LOG       = 13,
+    EV_FILL_ERROR_END        = 14,
+    EV_FILL_ERROR_LOG        = 15,
+    EV_BAD_MATRIX            = 16
+  } event_e;
+
+  localparam int EVENTS = 17;
+
+  covergroup cg_model with function sample (int event_index);
+    cp_event: coverpoint event_index {
+      bins plane_pos_zero = {EV_PLANE_POS_ZERO};
+      bins plane_neg_zero = {EV_PLANE_NEG_ZERO};
+      bins ancestor_ref = {EV_ANCESTOR_REF};
+      bins ancestor_visit_limit = {EV_ANCESTOR_VISIT_LIMIT};
+      bins resume_reread = {EV_RESUME_REREAD};
+      bins resume_reread_blas = {EV_RESUME_REREAD_BLAS};
+      bins inst_force_opaque = {EV_INST_FORCE_OPAQUE};
+      bins inst_force_non_opaque = {EV_INST_FORCE_NON_OPAQUE};
+      bins inst_disable_cull = {EV_INST_DISABLE_CULL};
+      bins inst_flip_facing = {EV_INST_FLIP_FACING};
+      bins inst_both_force = {EV_INST_BOTH_FORCE};
+      bins inst_masked_out = {EV_INST_MASKED_OUT};
+      bins write_error_end = {EV_WRITE_ERROR_END};
+      bins write_error_log = {EV_WRITE_ERROR_LOG};
+      bins fill_error_end = {EV_FILL_ERROR_END};
+      bins fill_error_log = {EV_FILL_ERROR_LOG};
+      bins bad_matrix = {EV_BAD_MATRIX};
+    }
+  endgroup
+
+  // STATUS CODES AND LOG EVENTS
+
+  covergroup cg_status with function sample (int status);
+    cp_status: coverpoint status {
+      bins hit = {ST_HIT};
+      bins miss = {ST_MISS};
+      bins bad_origin = {ST_BAD_ORIGIN};
+      bins bad_direction = {ST_BAD_DIRECTION};
+      bins zero_direction = {ST_ZERO_DIRECTION};
+      bins bad_interval = {ST_BAD_INTERVAL};
+      bins bad_flags = {ST_BAD_FLAGS};
+      bins mask_zero = {ST_MASK_ZERO};
+      bins visit_limit = {ST_VISIT_LIMIT};
+      bins window = {ST_WINDOW};
+      bins nested_instance = {ST_NESTED_INSTANCE};
+      bins axi_read = {ST_AXI_READ};
+      bins axi_write = {ST_AXI_WRITE};
+      bins stack_overflow = {ST_STACK_OVERFLOW};
+    }
+  endgroup
+
+  covergroup cg_log with function sample (int code);
+    cp_code: coverpoint code {
+      bins bad_origin = {ST_BAD_ORIGIN};
+      bins bad_direction = {ST_BAD_DIRECTION};
+      bins zero_direction = {ST_ZERO_DIRECTION};
+      bins bad_interval = {ST_BAD_INTERVAL};
+      bins bad_flags = {ST_BAD_FLAGS};
+      bins mask_zero = {ST_MASK_ZERO};
+      bins visit_limit = {ST_VISIT_LIMIT};
+      bins window = {ST_WINDOW};
+      bins nested_instance = {ST_NESTED_INSTANCE};
+      bins axi_read = {ST_AXI_READ};
+      bins axi_write = {ST_AXI_WRITE};
+      bins stack_overflow = {ST_STACK_OVERFLOW};
+      bins bad_matrix = {ST_BAD_MATRIX};
+      bins bad_resume = {ST_BAD_RESUME};
+    }
+  endgroup
+
+  // RESUME COMMANDS
+
+  covergroup cg_resume with function sample (int cmd, bit stale);
+    cp_cmd: coverpoint cmd {
+      bins accept = {CMD_ACCEPT};
+      bins ignore = {CMD_IGNORE};
+      bins finish = {CMD_END};
+      bins reserved = {3};
+    }
+    cp_stale: coverpoint stale {bins current = {0}; bins stale = {1};}
+    x_cmd_stale: cross cp_cmd, cp_stale;
+  endgroup
+
+  // READ ERROR BEATS
+
+  // Node reads by beat position, and the single beat of a stack fill
+  covergroup cg_read_error with function sample (int position);
+    cp_position: coverpoint position {
+      bins node_beat_0 = {0};
+      bins node_beat_1 = {1};
+      bins node_beat_2 = {2};
+      bins node_beat_3 = {3};
+      bins fill_beat = {4};
+    }
+  endgroup
+
+  cg_model model_cov = new();
+  cg_status status_cov = new();
+  cg_log log_cov = new();
+  cg_resume resume_cov = new();
+  cg_read_error read_error_cov = new();
+
+  function automatic void sample_events(int unsigned bits);
+    for (int k = 0; k < EVENTS; k++) if (bits[k]) model_cov.sample(k);
+  endfunction
+
+  function automatic void sample_log(int code);
+    log_cov.sample(code);
+  endfunction
+
+  function automatic void sample_resume(int cmd, bit stale);
+    resume_cov.sample(cmd, stale);
+  endfunction
+
+  function automatic void sample_read_error(bit fill, int beat);
+    read_error_cov.sample(fill ? 4 : beat);
+  endfunction
+
+  // PORT EVENTS
+
+  logic ray_fire;
+  logic resp_final;
+  logic aw_fire;
+  logic b_fire;
+  logic node_error_beat;
+  logic b_error;
+  int   spill_writes_open;  // AW accepted, B not yet seen
+
+  assign ray_fire = ray_valid && ray_ready;
+  assign resp_final = resp_valid && resp_ready && resp.kind == RESP_FINAL;
+  assign aw_fire = axi_req.aw_valid && axi_rsp.aw_ready;
+  assign b_fire = axi_rsp.b_valid && axi_req.b_ready;
+  assign node_error_beat = axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.id != AXI_ID_FILL &&
+      axi_rsp.r.resp != AXI_RESP_OKAY;
+  assign b_error = b_fire && axi_rsp.b.resp != AXI_RESP_OKAY;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) spill_writes_open <= 0;
+    else spill_writes_open <= spill_writes_open + int'(aw_fire) - int'(b_fire);
+  end
+
+  always @(posedge clk) if (rst_n && resp_final) status_cov.sample(int'(resp.status));
+
+  // CORNER CASES AT THE PORTS
+
+  c_ray_mask_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) ray_fire && ray.mask == 8'h00);
+
+  c_ray_dir_pos_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ray_fire && (ray.dir[0] == 32'h0000_0000 || ray.dir[1] == 32'h0000_0000 ||
+                   ray.dir[2] == 32'h0000_0000));
+
+  c_ray_dir_neg_zero :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ray_fire && (ray.dir[0] == 32'h8000_0000 || ray.dir[1] == 32'h8000_0000 ||
+                   ray.dir[2] == 32'h8000_0000));
+
+  c_spill_open_at_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) node_error_beat && spill_writes_open > 0);
+
+  c_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) b_error);
+
+endmodule
