@@ -77,6 +77,7 @@ module tb_latency
   longint minimum[KINDS];
   longint maximum[KINDS];
   longint histogram[KINDS][BINS+1];
+  longint samples[KINDS][$];
   sample_t worst[KINDS];
   sample_t over_limit[$];
   longint entries_decided;
@@ -127,6 +128,7 @@ module tb_latency
     end
     count[kind]++;
     total[kind] += latency;
+    samples[kind].push_back(latency);
     histogram[kind][latency<longint'(BINS)?int'(latency) : BINS]++;
   endfunction
 
@@ -292,15 +294,22 @@ module tb_latency
           "LATENCY %s min %0d mean %0.2f max %0d samples %0d (limit %0d, worst slot %0d from %0d to %0d)",
           kind_name(kind), minimum[k], real'(total[k]) / real'(count[k]), maximum[k], count[k],
           limit_of(kind), worst[k].slot, worst[k].start, worst[k].stop);
-      if (kind == INSTANCE || kind == EXIT)
+      if (kind == INSTANCE || kind == EXIT) begin
+        string label;
+        int size;
         $display("LATENCY %s histogram%s", kind_name(kind), histogram_text(kind));
-      if (enforce && maximum[k] > longint'(limit_of(kind))) begin
-        $display("ERROR: %s latency %0d above the limit of %0d cycles", kind_name(kind),
-                 maximum[k], limit_of(kind));
-        failures++;
+
+        // the runner compares these with the targets
+        if (kind == INSTANCE) label = "instance";
+        else label = "exit";
+        samples[k].sort();
+        size = samples[k].size();
+        $display("FIGURE %s_latency_median %0d", label, samples[k][(size-1)/2]);
+        $display("FIGURE %s_latency_p99 %0d", label, samples[k][(99*size+99)/100-1]);
+        $display("FIGURE %s_latency_max %0d", label, maximum[k]);
       end
     end
-    if (enforce) begin
+    begin
       foreach (over_limit[i])
       $display(
           "LATENCY over limit: %s slot %0d from cycle %0d to %0d",
