@@ -3,6 +3,17 @@ build=$1
 known=$2
 shift 2
 
+# known issue keys: case:NAME, target:NAME, cover:NAME, other:NAME
+known_reason() {
+  [ -f "$known" ] && sed -n "s/^$1 *//p" "$known" | head -n 1
+}
+applied=""
+apply() {
+  applied="$applied
+  $1 $(known_reason "$1")"
+}
+
+cases="$*"
 passed=0
 failed=0
 unexpected=0
@@ -11,19 +22,21 @@ for name in "$@"; do
   log=$build/$name.log
   start=$(date +%s)
   seed=$(sed -n 's/^seed *= *//p' "$config" 2>/dev/null)
+  rm -f "$build/cover_$name.dat"
   if [ ! -f "$config" ]; then
     echo "missing case file $config" > "$log"
     code=1
   elif [ "$TB_SIM" = poppy ]; then
     # four-state, every register starts unknown
-    timeout 900 poppy sim -f rtl/xrt_top.f -f rtl/xrt_macros_sim.f dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_top.sv \
-      dv/ref/xrt_ref.c dv/ref/xrt_scene.c dv/tb/xrt_tb_dpi.c -Idv/ref --top tb_top \
+    timeout 900 poppy sim -f rtl/xrt_top.f -f rtl/xrt_macros_sim.f dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_cover.sv \
+      dv/tb/tb_top.sv dv/ref/xrt_ref.c dv/ref/xrt_scene.c dv/tb/xrt_tb_dpi.c -Idv/ref --top tb_top \
       --timescale 1ns/1ps --seed "$seed" +case="$config" > "$log" 2>&1
     code=$?
   else
     # keep running past an assertion, so every check reports
     timeout 900 "$build/obj/Vtb_top" +case="$config" +verilator+rand+reset+2 \
-      +verilator+seed+"$seed" +verilator+error+limit+100000 > "$log" 2>&1
+      +verilator+seed+"$seed" +verilator+error+limit+100000 \
+      +verilator+coverage+file+"$build/cover_$name.dat" > "$log" 2>&1
     code=$?
   fi
   elapsed=$(( $(date +%s) - start ))
@@ -31,11 +44,13 @@ for name in "$@"; do
   if [ $code -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q -e '^ERROR' -e '%Error' "$log"; then
     passed=$((passed + 1))
     echo "PASS $name (${elapsed} s) $measure"
+    [ -n "$(known_reason "case:$name")" ] && echo "     case:$name is listed as a known issue but passed"
   else
     failed=$((failed + 1))
     reason=$(grep -m1 -E '^ERROR|%Error' "$log" | cut -c1-160)
-    if [ -f "$known" ] && grep -q "^$name " "$known"; then
+    if [ -n "$(known_reason "case:$name")" ]; then
       echo "FAIL $name (${elapsed} s, known issue) $reason"
+      apply "case:$name"
     else
       unexpected=$((unexpected + 1))
       echo "FAIL $name (${elapsed} s) $reason"
@@ -44,4 +59,115 @@ for name in "$@"; do
   fi
 done
 echo "$passed passed, $failed failed"
+
+# TARGETS
+
+figure() {
+  [ -f "$build/$1.log" ] && sed -n "s/^FIGURE $2 //p" "$build/$1.log" | tail -n 1
+}
+has_case() {
+  case " $cases " in
+  *" $1 "*) return 0 ;;
+  esac
+  return 1
+}
+# target NAME VALUE LIMIT at-least|at-most TEXT
+target() {
+  if [ -z "$2" ]; then
+    echo "TARGET $1 not measured ($5)"
+    unexpected=$((unexpected + 1))
+    return
+  fi
+  if awk -v v="$2" -v l="$3" -v k="$4" 'BEGIN { exit !((k == "at-least") ? v >= l : v <= l) }'; then
+    echo "TARGET $1 $2, $(echo $4 | tr - " ") $3: met ($5)"
+  elif [ -n "$(known_reason "target:$1")" ]; then
+    echo "TARGET $1 $2, $(echo $4 | tr - " ") $3: missed, known issue ($5)"
+    apply "target:$1"
+  else
+    echo "TARGET $1 $2, $(echo $4 | tr - " ") $3: missed ($5)"
+    unexpected=$((unexpected + 1))
+  fi
+}
+
+if has_case bench; then
+  target visits_per_cycle "$(figure bench visits_per_cycle)" 0.8 at-least "node visits per cycle, case bench"
+  for kind in instance exit; do
+    limit=40
+    [ $kind = exit ] && limit=4
+    median=$(figure bench ${kind}_latency_median)
+    p99=$(figure bench ${kind}_latency_p99)
+    target ${kind}_latency_loaded "$(figure bench ${kind}_latency_max)" $limit at-most \
+      "maximum under the load of case bench, median $median, 99th percentile $p99"
+  done
+fi
+if has_case bench && has_case bench_malformed; then
+  clean=$(figure bench good_rays_per_kcycle)
+  mixed=$(figure bench_malformed good_rays_per_kcycle)
+  ratio=""
+  [ -n "$clean" ] && [ -n "$mixed" ] && ratio=$(awk -v a="$mixed" -v b="$clean" 'BEGIN { printf "%.3f", a / b }')
+  target malformed_good_ray_ratio "$ratio" 0.9 at-least \
+    "good rays per 1,000 cycles, $mixed with 10% malformed rays against $clean"
+fi
+if has_case latency; then
+  target instance_latency "$(figure latency instance_latency_max)" 40 at-most \
+    "instance record to first BLAS lookup, case latency"
+  target exit_latency "$(figure latency exit_latency_max)" 4 at-most \
+    "BLAS exit to next TLAS lookup, case latency"
+fi
+
+# COVER POINTS
+
+if [ -n "$TB_COVER_CHECK" ]; then
+  files=""
+  for name in "$@"; do
+    [ -f "$build/cover_$name.dat" ] && files="$files $build/cover_$name.dat"
+  done
+  if [ -z "$files" ]; then
+    echo "COVER no coverage data"
+    unexpected=$((unexpected + 1))
+  else
+    # Each data line is C '<fields>' count, and the field after the 'h' key is the point's name.
+    # Only the testbench's own points are checked here.
+    cat $files | awk '
+      /^C / {
+        count = $NF
+        line = $0
+        sub(/ [0-9]+$/, "", line)
+        n = split(line, part, "\001")
+        for (i = 1; i <= n; i++)
+          if (substr(part[i], 1, 2) == "h\002") name = substr(part[i], 3)
+        sub(/'"'"'$/, "", name)
+        if (name ~ /^cg_/ || name ~ /u_cover\./) total[name] += count
+      }
+      END { for (name in total) print name, total[name] }' | sort > "$build/cover_points.txt"
+    points=$(wc -l < "$build/cover_points.txt")
+    zero=0
+    while read -r point count; do
+      short=$(echo "$point" | sed 's/^tb_top\.u_cover\.//')
+      if [ "$count" -eq 0 ]; then
+        zero=$((zero + 1))
+        if [ -n "$(known_reason "cover:$short")" ]; then
+          echo "COVER $short 0, known issue"
+          apply "cover:$short"
+        else
+          echo "COVER $short 0"
+          unexpected=$((unexpected + 1))
+        fi
+      fi
+    done < "$build/cover_points.txt"
+    echo "COVER $points points, $zero never hit (counts in $build/cover_points.txt)"
+    [ "$points" -gt 0 ] || unexpected=$((unexpected + 1))
+  fi
+fi
+
+# KNOWN ISSUES
+
+if [ -f "$known" ]; then
+  others=$(grep '^other:' "$known")
+  if [ -n "$applied$others" ]; then
+    echo "Known issues:"
+    [ -n "$applied" ] && echo "$applied" | sed '/^$/d'
+    [ -n "$others" ] && echo "$others" | sed 's/^/  /'
+  fi
+fi
 [ $unexpected -eq 0 ]

@@ -7,7 +7,8 @@ TB_KNOWN := dv/tests/known_issues.txt
 TOP_TESTS += test-top
 TB_CASES ?= blas_opaque blas_random zero_dir_planes ancestor_loop bad_rays window_fault \
             axi_read_error axi_error_any watertight resume_evicted tlas_opaque tlas_random nested_instance \
-            reset_traffic malformed_mix deep_stack latency
+            reset_traffic malformed_mix deep_stack latency spill_write_error stack_fill_error
+TB_TARGET_CASES ?= bench bench_malformed
 TB_BENCH ?= bench_blas bench bench_malformed
 
 VERILATOR ?= verilator
@@ -16,9 +17,10 @@ TB_CC := gcc
 TB_CFLAGS := -std=gnu11 -O2 -g -Wall -Wextra -ffp-contract=off $(if $(TB_RING_ONLY),-DXRT_RING_ONLY)
 TB_REF_SRC := dv/ref/xrt_ref.c dv/ref/xrt_scene.c
 TB_SV := dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_top.sv
+TB_SV += dv/tb/tb_cover.sv
 TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(or $(JOBS),8) --top-module tb_top \
              --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-             -O2 --output-split 20000 -CFLAGS "-O1" -Mdir $(TB_BUILD)/obj
+             -O2 --output-split 20000 -CFLAGS "-O1" -Mdir $(TB_BUILD)/obj --coverage-user
 
 .PHONY: test-top test-top-poppy bench ref-test tb-build
 
@@ -49,7 +51,7 @@ ref-test: $(TB_BUILD)/xrt_ref_test
 
 test-top: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_ref_test
 	$(TB_BUILD)/xrt_ref_test $(addprefix $(TB_CASES_DIR)/,$(addsuffix .cfg,$(TB_CASES)))
-	sh dv/tb/run_top.sh $(TB_BUILD) $(TB_KNOWN) $(TB_CASES)
+	TB_COVER_CHECK=1 sh dv/tb/run_top.sh $(TB_BUILD) $(TB_KNOWN) $(TB_CASES) $(TB_TARGET_CASES)
 
 bench: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_cache_sim
 	$(TB_BUILD)/xrt_cache_sim $(TB_CASES_DIR)/bench.cfg
