@@ -1,0 +1,193 @@
+Exuma-RTU test plan
+===================
+
+The top-level testbench drives every port of ``xrt_top`` from a shader model,
+an AXI4 slave memory and an APB4 driver, and checks each response against the
+C reference model over DPI. Every final response and candidate must match the
+model bit for bit, every error log entry must match an event that the model
+predicts, and the error and performance counters are compared with the
+model's counts at the end of each case. Assertions on the port protocols run
+in every case. A case is a file of parameters for the scene generator, the
+rays and the testbench, and its seed fixes every random choice.
+
+We measure coverage with cover points in the testbench. A cover point is
+either a bin of a covergroup or a ``cover property``, and it is hit when its
+count in the simulator's coverage data is above zero. ``make test`` merges the
+data of every top-level case and fails when a testbench cover point has a
+count of zero, unless the known-issues list names it.
+
+Cases
+-----
+
+==================  =========================================================
+Case                Content
+==================  =========================================================
+blas_opaque         opaque BLAS, every result also checked by brute force
+blas_random         random BLAS with non-opaque and procedural candidates
+zero_dir_planes     origins on slab planes, direction components of +0 and -0
+ancestor_loop       child references back to the root, visit limit 150
+bad_rays            every kind of malformed ray, ray masks of zero
+window_fault        references past the window limit
+axi_read_error      read errors on shallow node lines with many waiters
+axi_error_any       read errors on random node, leaf and record lines
+watertight          rays through shared edges and vertices of a closed mesh
+resume_evicted      candidates resumed after 1,500 to 3,000 cycles
+tlas_opaque         instances with every transform kind and bad matrices
+tlas_random         instances with masks, flags and stale resume commands
+nested_instance     instance references below an instance
+reset_traffic       two resets in mid-traffic under backpressure
+malformed_mix       10% malformed rays among good ones
+deep_stack          stacks past the on-chip ring, with a read error
+latency             a few rays at a time, latency of BLAS entry and exit
+spill_write_error   spill write errors beside node read errors of other rays
+stack_fill_error    error responses on stack fill reads
+bench               4,096 random rays against 1,024 instances
+bench_malformed     the benchmark with 10% malformed rays
+==================  =========================================================
+
+The reference model has no timing. Where the specification lets timing
+decide the outcome, the testbench accepts each outcome that the
+specification allows and nothing else:
+
+- A stack error response (a spill write or a fill read) that reaches the
+  unit after the ray's final response was accepted must only be logged, with
+  the block address as info.
+- One that arrives earlier may end the ray with its stack code (info 0), or
+  be logged while the ray gives its own result, because the ray may have
+  ended already inside the unit. A failed spill write leaves references in
+  memory that end any walk that reads them, and a failed fill beat carries
+  the same pattern, so a ray that goes on with that data does not match the
+  model.
+- Rays that a stack error ends early count only toward an upper bound of the
+  visit counters.
+
+Targets
+-------
+
+``make test`` prints each target of the requirements with the figure that
+the named case measured. A missed target is reported and listed as a known
+issue, and it does not fail the run.
+
+============================  ===========  ==================  ==============================
+Target name                   Limit        Case                Figure
+============================  ===========  ==================  ==============================
+visits_per_cycle              at least 0.8 bench               node visits per cycle
+malformed_good_ray_ratio      at least 0.9 bench_malformed     good rays per cycle against
+                                                               bench
+instance_latency              at most 40   latency             maximum cycles, instance
+                                                               record to first BLAS lookup
+exit_latency                  at most 4    latency             maximum cycles, BLAS exit to
+                                                               next TLAS lookup
+instance_latency_loaded       at most 40   bench               maximum, also median and 99th
+                                                               percentile
+exit_latency_loaded           at most 4    bench               maximum, also median and 99th
+                                                               percentile
+============================  ===========  ==================  ==============================
+
+Testbench cover points
+----------------------
+
+Every point lives in module ``tb_cover`` (``dv/tb/tb_cover.sv``), instance
+``tb_top.u_cover``. Covergroup bins appear in the coverage data as
+``group.coverpoint.bin``, and cover properties as
+``tb_top.u_cover.name``. Points marked *model* are sampled when the
+reference model reports the event for a ray whose response was checked.
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========================================  ==============================================  =================
+Corner case                               Cover point                                     Case
+========================================  ==============================================  =================
+zero direction component, origin on a     ``cg_model.cp_event.plane_pos_zero`` (model)    zero_dir_planes
+slab plane                                ``cg_model.cp_event.plane_neg_zero`` (model)    zero_dir_planes
+                                          ``c_ray_dir_pos_zero``, ``c_ray_dir_neg_zero``  zero_dir_planes
+reference back to an ancestor, ending     ``cg_model.cp_event.ancestor_ref`` (model)      ancestor_loop
+at the visit limit                        ``cg_model.cp_event.ancestor_visit_limit``      ancestor_loop
+spill in flight while another ray's       ``c_spill_open_at_read_error``                  spill_write_error
+read error arrives
+non-opaque candidate resumed after its    ``cg_model.cp_event.resume_reread_blas``        resume_evicted
+BLAS evicted the node                     ``cg_model.cp_event.resume_reread``             resume_evicted
+ray mask of zero                          ``c_ray_mask_zero``,                            bad_rays
+                                          ``cg_status.cp_status.mask_zero``
+========================================  ==============================================  =================
+
+A node line taken twice between two mode changes is a reference back to an
+ancestor, because a tree never does so. A resumed candidate counts as evicted
+when its line is read from memory again after the resume.
+
+Status codes and log events
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cg_status.cp_status`` has one bin for each final status, sampled at the
+port: ``hit``, ``miss``, ``bad_origin``, ``bad_direction``,
+``zero_direction``, ``bad_interval``, ``bad_flags``, ``mask_zero``,
+``visit_limit``, ``window``, ``nested_instance``, ``axi_read``,
+``axi_write`` and ``stack_overflow``.
+
+``cg_log.cp_code`` has one bin for each code read from the error log (codes
+2 to 15), with the same names plus ``bad_matrix`` and ``bad_resume``.
+
+=================================  ==========================================  =================
+Event                              Cover point                                 Case
+=================================  ==========================================  =================
+spill write error ends its ray     ``cg_model.cp_event.write_error_end``       spill_write_error
+spill write error only logged      ``cg_model.cp_event.write_error_log``       spill_write_error
+fill read error ends its ray       ``cg_model.cp_event.fill_error_end``        stack_fill_error
+fill read error only logged        ``cg_model.cp_event.fill_error_log``        stack_fill_error
+any spill write error response     ``c_write_error``                           spill_write_error
+instance rejected by the matrix    ``cg_model.cp_event.bad_matrix``            tlas_opaque
+check
+=================================  ==========================================  =================
+
+Resume commands
+~~~~~~~~~~~~~~~
+
+``cg_resume`` is sampled at every accepted resume command. ``cp_cmd`` has the
+bins ``accept``, ``ignore``, ``finish`` (end) and ``reserved`` (3), and
+``cp_stale`` has ``current`` and ``stale``. A stale command is a second
+command for one candidate, or the random command sent in the first cycle
+after each reset. The cross ``x_cmd_stale`` needs every command both current
+and stale. The command after each reset hits the stale bins in most cases,
+and tlas_random also sends repeated commands.
+
+Read error beats
+~~~~~~~~~~~~~~~~
+
+``cg_read_error.cp_position`` has the bins ``node_beat_0`` to
+``node_beat_3`` for an error on each beat of a node line read, and
+``fill_beat`` for the single beat of a stack fill. The node beats are hit by
+axi_read_error and axi_error_any, the fill beat by stack_fill_error.
+
+Instance flags
+~~~~~~~~~~~~~~
+
+The model counts the triangle tests made under each instance flag, and an
+instance skipped by its mask.
+
+========================================  ===============================================  ===========
+Flag                                      Cover point                                      Case
+========================================  ===============================================  ===========
+force opaque                              ``cg_model.cp_event.inst_force_opaque``          tlas_random
+force non-opaque                          ``cg_model.cp_event.inst_force_non_opaque``      tlas_random
+both force flags (force opaque wins)      ``cg_model.cp_event.inst_both_force``            tlas_random
+disable culling                           ``cg_model.cp_event.inst_disable_cull``          tlas_random
+flip facing                               ``cg_model.cp_event.inst_flip_facing``           tlas_random
+instance mask AND ray mask is zero        ``cg_model.cp_event.inst_masked_out``            tlas_random
+========================================  ===============================================  ===========
+
+Design cover points
+-------------------
+
+These need the design's internal state, so they belong in the RTL modules
+beside their assertions, as ``cover property`` statements. They are not in
+the testbench.
+
+- A fill read that waits for the write response of its ray's spill (stack
+  manager).
+- A spill write and a fill read of one ray in flight together (stack manager).
+- A same-line miss merged into a miss register in each of its states: before
+  its read is issued, while the burst is in flight, and while its line is
+  replayed (node fetch).
+- The express order of the scheduler full, with a BLAS entry or exit going to
+  the age order (scheduler).
