@@ -53,6 +53,113 @@ module tb_sva
       axi_req.w_valid && !axi_rsp.w_ready |=> axi_req.w_valid && $stable(axi_req.w))
   else $error("W changed before it was accepted");
 
+  // AXI TRANSFER ATTRIBUTES
+
+  a_ar_attributes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req.ar_valid |-> axi_req.ar.size == 3'd5 && axi_req.ar.burst == AXI_BURST_INCR &&
+      axi_req.ar.cache == 4'b0011 && axi_req.ar.prot == 3'b000 &&
+      (axi_req.ar.id == AXI_ID_FILL ? axi_req.ar.len == 8'd0 && axi_req.ar.addr[4:0] == 5'd0 :
+       axi_req.ar.id < 8'd128 && axi_req.ar.len == 8'd3 && axi_req.ar.addr[6:0] == 7'd0))
+  else $error("AR with wrong attributes");
+
+  a_aw_attributes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req.aw_valid |-> axi_req.aw.id == AXI_ID_SPILL && axi_req.aw.len == 8'd0 &&
+      axi_req.aw.size == 3'd5 && axi_req.aw.burst == AXI_BURST_INCR &&
+      axi_req.aw.cache == 4'b0011 && axi_req.aw.prot == 3'b000 && axi_req.aw.addr[4:0] == 5'd0)
+  else $error("AW with wrong attributes");
+
+  a_w_attributes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req.w_valid |-> &axi_req.w.strb && axi_req.w.last)
+  else $error("W beat without full strobes or WLAST");
+
+  // WINDOW AND SPILL AREA
+
+  // Register copies follow the APB writes that complete without PSLVERR
+  logic [ADDR_W-1:0] window_base;
+  logic [ADDR_W-1:0] window_limit;
+  logic [ADDR_W-1:0] spill_base;
+  logic              apb_write;
+  logic [31:0]       apb_data;
+
+  assign apb_write = apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready &&
+      !apb_rsp.pslverr;
+
+  always_comb begin
+    case (apb_req.paddr)
+      12'h010: apb_data = window_base[31:0];
+      12'h014: apb_data = 32'(window_base[47:32]);
+      12'h018: apb_data = window_limit[31:0];
+      12'h01C: apb_data = 32'(window_limit[47:32]);
+      12'h020: apb_data = spill_base[31:0];
+      12'h024: apb_data = 32'(spill_base[47:32]);
+      default: apb_data = '0;
+    endcase
+    for (int b = 0; b < 4; b++) if (apb_req.pstrb[b]) apb_data[8*b+:8] = apb_req.pwdata[8*b+:8];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_base  <= '0;
+      window_limit <= '0;
+      spill_base   <= '0;
+    end else if (apb_write) begin
+      case (apb_req.paddr)
+        12'h010: window_base[31:0] <= apb_data & 32'hFFFF_FF80;
+        12'h014: window_base[47:32] <= apb_data[15:0];
+        12'h018: window_limit[31:0] <= apb_data & 32'hFFFF_FF80;
+        12'h01C: window_limit[47:32] <= apb_data[15:0];
+        12'h020: spill_base[31:0] <= apb_data & 32'hFFFF_FC00;
+        12'h024: spill_base[47:32] <= apb_data[15:0];
+        default: ;
+      endcase
+    end
+  end
+
+  a_ar_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req.ar_valid |-> axi_req.ar.addr >= window_base &&
+      49'(axi_req.ar.addr) + 49'({axi_req.ar.len, 5'd0}) + 49'd32 <= 49'(window_limit))
+  else $error("read outside the window");
+
+  a_fill_in_spill_area :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req.ar_valid && axi_req.ar.id == AXI_ID_FILL |-> axi_req.ar.addr >= spill_base &&
+      49'(axi_req.ar.addr) + 49'd32 <= 49'(spill_base) + 49'(256 * 1024))
+  else $error("fill read outside the spill area");
+
+  a_spill_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_req.aw_valid |-> axi_req.aw.addr >= window_base && axi_req.aw.addr >= spill_base &&
+      49'(axi_req.aw.addr) + 49'd32 <= 49'(window_limit) &&
+      49'(axi_req.aw.addr) + 49'd32 <= 49'(spill_base) + 49'(256 * 1024))
+  else $error("spill write outside the window or the spill area");
+
+  // RESPONSES
+
+  a_resp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_valid |-> !$isunknown(resp))
+  else $error("response payload unknown");
+
+  a_candidate_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_valid && resp.kind == RESP_CANDIDATE |-> resp.hit && resp.status == ST_HIT)
+  else $error("candidate without hit or with a status");
+
+  a_final_no_hit_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_valid && resp.kind == RESP_FINAL && resp.status != ST_HIT |->
+      !resp.hit && resp.fields == '0)
+  else $error("final response without HIT carries hit fields");
+
+  a_intake_handle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_valid && resp.kind == RESP_FINAL && resp.status inside {[ST_BAD_ORIGIN:ST_MASK_ZERO]}
+      |-> resp.handle == '0)
+  else $error("ray retired at intake with a nonzero handle");
+
   // APB
 
   a_apb_zero_wait :
