@@ -65,24 +65,23 @@ Targets
 -------
 
 ``make test`` prints each target of the requirements with the figure that
-the named case measured. A missed target is reported and listed as a known
-issue, and it does not fail the run.
+the named case measured. A missed target fails the run unless the
+known-issues list names it, and a figure that is missing always fails it.
 
-============================  ===========  ==================  ==============================
-Target name                   Limit        Case                Figure
-============================  ===========  ==================  ==============================
-visits_per_cycle              at least 0.8 bench               node visits per cycle
-malformed_good_ray_ratio      at least 0.9 bench_malformed     good rays per cycle against
-                                                               bench
-instance_latency              at most 40   latency             maximum cycles, instance
-                                                               record to first BLAS lookup
-exit_latency                  at most 4    latency             maximum cycles, BLAS exit to
-                                                               next TLAS lookup
-instance_latency_loaded       at most 40   bench               maximum, also median and 99th
-                                                               percentile
-exit_latency_loaded           at most 4    bench               maximum, also median and 99th
-                                                               percentile
-============================  ===========  ==================  ==============================
+========================  ============  ===============  ==================================
+Target name               Limit         Case             Figure
+========================  ============  ===============  ==================================
+visits_per_cycle          at least 0.8  bench            node visits per cycle
+malformed_good_ray_ratio  at least 0.9  bench_malformed  good rays per cycle against bench
+instance_latency          at most 40    latency          maximum cycles from instance
+                                                         record to first BLAS lookup
+exit_latency              at most 4     latency          maximum cycles from BLAS exit to
+                                                         next TLAS lookup
+instance_latency_loaded   at most 40    bench            the same maximum, printed with
+                                                         median and 99th percentile
+exit_latency_loaded       at most 4     bench            the same maximum, printed with
+                                                         median and 99th percentile
+========================  ============  ===============  ==================================
 
 Testbench cover points
 ----------------------
