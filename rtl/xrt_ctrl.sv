@@ -519,6 +519,10 @@ module xrt_ctrl
   ))
   else $error("APB request changed during the access phase");
 
+  assert property (@(posedge clk) disable iff (!rst_n) apb_req.psel && apb_req.penable |->
+      apb_rsp.pready)
+  else $error("APB access phase with PREADY low");
+
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : gen_counter_checks
     assert property (@(posedge clk) disable iff (!rst_n) err_count_q[c] == '1 && !writes(
         ADDR_ERR_COUNT + addr12_t'(4 * (c + FIRST_COUNTED))

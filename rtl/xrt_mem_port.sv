@@ -339,6 +339,10 @@ module xrt_mem_port
   b_known :
   assert property (@(posedge clk) disable iff (!rst_n)
     b_fire |-> aw_open != '0 && axi_rsp.b.id == AXI_ID_SPILL);
+  ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> axi_req.r_ready
+      && axi_req.b_ready)
+  else $error("RREADY or BREADY low out of reset");
   counts_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(reads_open == '0 && read_done && (read_in == '0)) && !(writes_open == '0 && b_fire && !write_in));

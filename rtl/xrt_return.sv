@@ -354,7 +354,7 @@ module xrt_return
   resume_entry_t resume_in;
   resume_entry_t check_entry;
   resume_t check;
-  index_t resume_index;
+  index_t port_index;
   index_t check_index;
   logic resume_waiting;
   logic check_good;
@@ -363,13 +363,13 @@ module xrt_return
   resume_cmd_t cmd_in;
 
   assign resume_ready = resume_in_ready;
-  assign resume_index = slot_index(resume.handle.slot);
-  assign resume_waiting = waiting_q[resume_index]
+  assign port_index = slot_index(resume.handle.slot);
+  assign resume_waiting = waiting_q[port_index]
       || (accept && resp_from_slot_q && resp_q.kind == RESP_CANDIDATE
           && resp_q.handle.slot == resume.handle.slot);
   assign resume_in.resume = resume;
   assign resume_in.quoted = int'(resume.handle.slot) < NUM_SLOTS && resume_waiting
-      && seq_q[resume_index] == resume.handle.seq;
+      && seq_q[port_index] == resume.handle.seq;
 
   xrt_skid #(
       .T(resume_entry_t)

@@ -470,4 +470,40 @@ module xrt_top
       .irq         (irq)
   );
 
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // The port checks below stand beside those of the units that drive each
+  // port. They run without the reset in their disable condition where reset
+  // behaviour is the subject.
+  /* verilator lint_off SYNCASYNCNET */
+  quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !ray_ready && !resume_ready && !resp_valid
+      && !axi_req.ar_valid && !axi_req.aw_valid && !axi_req.w_valid && !axi_req.r_ready
+      && !axi_req.b_ready && !apb_rsp.pready && !irq)
+  else $error("a valid or ready output is high in reset");
+
+  control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {ray_ready, resume_ready, resp_valid, axi_req.ar_valid, axi_req.aw_valid, axi_req.w_valid,
+       axi_req.r_ready, axi_req.b_ready, apb_rsp.pready, apb_rsp.pslverr, irq}
+  ))
+  else $error("a control output is unknown");
+
+  resp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_valid && !resp_ready |=> resp_valid && $stable(resp))
+  else $error("response changed before it was accepted");
+
+  ray_held :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      ray_valid && !ray_ready |=> ray_valid && $stable(ray))
+  else $error("ray request changed before it was accepted");
+
+  resume_held :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      resume_valid && !resume_ready |=> resume_valid && $stable(resume))
+  else $error("resume command changed before it was accepted");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule
