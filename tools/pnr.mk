@@ -1,4 +1,5 @@
-PNR_UNITS ?= xrt_mem_port xrt_ctrl xrt_sched xrt_return xrt_trav xrt_intake
+PNR_UNITS ?= xrt_mem_port xrt_ctrl xrt_sched xrt_return xrt_trav xrt_intake xrt_raystore \
+	xrt_box xrt_stack xrt_fetch xrt_xform xrt_tri
 PNR_DIR = $(BUILD)/pnr
 PNR_THREADS ?= 4
 PNR_CONFIG := $(abspath syn/config.mk)
