@@ -18,6 +18,7 @@ export ADDITIONAL_LEFS = $(foreach macro,$(XRT_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(XRT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(XRT_SYN_DIR)/macro_place.tcl
 
 # CORNERS
 export CORNER = WC
@@ -26,15 +27,22 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# Units with RAM tiles need room around the macro columns for the pins.
+# The memory port has more pins than logic, so its die is sized by the pins.
+# Traversal control and the ray store are mostly register files, whose
+# columns and routing channels set the die.
+ifeq ($(DESIGN_NAME),xrt_mem_port)
+export CORE_UTILIZATION = 25
+endif
+ifeq ($(DESIGN_NAME),xrt_trav)
+export CORE_UTILIZATION = 35
+endif
+ifeq ($(DESIGN_NAME),xrt_raystore)
+export CORE_UTILIZATION = 25
+endif
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
-
-# Units such as the memory port have more pins than logic, so pins take
-# every track on the die edge.
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # TIMING REPAIR
 export HOLD_SLACK_MARGIN ?= 10
