@@ -18,7 +18,6 @@ export ADDITIONAL_LEFS = $(foreach macro,$(XRT_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(XRT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
-export MACRO_PLACEMENT_TCL = $(XRT_SYN_DIR)/macro_place.tcl
 
 # CORNERS
 export CORNER = WC
