@@ -26,15 +26,22 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# Units with RAM tiles need room around the macro columns for the pins.
+# The memory port has more pins than logic, so its die is sized by the pins.
+# Traversal control and the ray store are mostly register files, whose
+# columns and routing channels set the die.
+ifeq ($(DESIGN_NAME),xrt_mem_port)
+export CORE_UTILIZATION = 25
+endif
+ifeq ($(DESIGN_NAME),xrt_trav)
+export CORE_UTILIZATION = 35
+endif
+ifeq ($(DESIGN_NAME),xrt_raystore)
+export CORE_UTILIZATION = 25
+endif
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
-
-# Units such as the memory port have more pins than logic, so pins take
-# every track on the die edge.
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # TIMING REPAIR
 export HOLD_SLACK_MARGIN ?= 10
