@@ -36,6 +36,8 @@ module xrt_fetch
     input  logic                    ar_ready,
     output logic       [MSHR_W-1:0] ar_id,
     output line_t                   ar_line,
+    output logic                    ar_record,
+    output logic                    ar_half,
     input  logic                    r_valid,
     input  logic       [MSHR_W-1:0] r_id,
     input  beat_data_t              r_data,
@@ -76,6 +78,7 @@ module xrt_fetch
   status_e s2_status;
   logic s2_replay;
   logic s2_first;
+  logic s2_bypass;
   logic s2_buffer;
   way_t s2_way;
 
@@ -84,6 +87,7 @@ module xrt_fetch
   logic s3_error;
   status_e s3_status;
   logic s3_first;
+  logic s3_bypass;
   logic s3_buffer;
 
   // S1 LOOKUP
@@ -136,6 +140,7 @@ module xrt_fetch
   line_t start_line;
   logic start_error;
   logic start_inst;
+  logic start_record;
   logic start_take;
   logic data_busy;
   logic [MSHR_W-1:0] fill_row;
@@ -149,6 +154,7 @@ module xrt_fetch
   logic deliver_first;
   logic deliver_buffer;
   logic deliver_error;
+  logic deliver_bypass;
   logic deliver_take;
   logic walk_mark_valid;
   logic [MSHR_W-1:0] walk_mark_index;
@@ -166,6 +172,8 @@ module xrt_fetch
       .clk          (clk),
       .rst_n        (rst_n),
       .lookup_line  (s1.line),
+      .lookup_record(s1.kind == FETCH_INST),
+      .lookup_half  (s1.half),
       .cam_hit      (cam_hit),
       .cam_index    (cam_index),
       .free_any     (free_any),
@@ -179,6 +187,7 @@ module xrt_fetch
       .start_line   (start_line),
       .start_error  (start_error),
       .start_inst   (start_inst),
+      .start_record (start_record),
       .start_take   (start_take),
       .walk_valid   (walk_mark_valid),
       .walk_index   (walk_mark_index),
@@ -192,6 +201,8 @@ module xrt_fetch
       .ar_ready     (ar_ready),
       .ar_id        (ar_id),
       .ar_line      (ar_line),
+      .ar_record    (ar_record),
+      .ar_half      (ar_half),
       .r_valid      (r_valid),
       .r_id         (r_id),
       .r_data       (r_data),
@@ -215,6 +226,7 @@ module xrt_fetch
       .start_line     (start_line),
       .start_error    (start_error),
       .start_inst     (start_inst),
+      .start_record   (start_record),
       .start_take     (start_take),
       .data_busy      (data_busy),
       .advance        (advance),
@@ -229,6 +241,7 @@ module xrt_fetch
       .deliver_first  (deliver_first),
       .deliver_buffer (deliver_buffer),
       .deliver_error  (deliver_error),
+      .deliver_bypass (deliver_bypass),
       .deliver_take   (deliver_take),
       .walk_mark_valid(walk_mark_valid),
       .walk_mark_index(walk_mark_index),
@@ -286,8 +299,10 @@ module xrt_fetch
   assign pick_ready = live && s1_load && !(overflow_valid && free_any);
   assign pick_fire = pick_valid && pick_ready;
 
-  assign install_valid = s2_go && s2_first && !s2_error;
-  assign data_busy = s2_valid && s2_first && !s2_error && !s2_go;
+  // A record walk takes every delivery from its line buffer, so no row read
+  // may start while one of them waits in S2.
+  assign install_valid = s2_go && s2_first && !s2_error && !s2_bypass;
+  assign data_busy = s2_valid && (s2_first || s2_bypass) && !s2_error && !s2_go;
 
   // S1
 
@@ -335,6 +350,7 @@ module xrt_fetch
         s2_status <= ST_AXI_READ;
         s2_replay <= 1'b1;
         s2_first  <= deliver_first;
+        s2_bypass <= deliver_bypass;
         s2_buffer <= deliver_buffer;
         s2_way    <= '0;
       end else begin
@@ -343,6 +359,7 @@ module xrt_fetch
         s2_status <= ST_WINDOW;
         s2_replay <= 1'b0;
         s2_first  <= 1'b0;
+        s2_bypass <= 1'b0;
         s2_way    <= tag_way;
       end
     end
@@ -369,7 +386,7 @@ module xrt_fetch
       .BITS (LINE_BITS)
   ) u_data (
       .clk  (clk),
-      .en   (s2_valid && !s2_error),
+      .en   (s2_valid && !s2_error && !s2_bypass),
       .we   (s2_first),
       .addr (ram_addr),
       .wdata(replay_data[s2_buffer]),
@@ -393,6 +410,7 @@ module xrt_fetch
       s3_error  <= s2_error;
       s3_status <= s2_status;
       s3_first  <= s2_first;
+      s3_bypass <= s2_bypass;
       s3_buffer <= s2_buffer;
     end
   end
@@ -411,7 +429,7 @@ module xrt_fetch
   pipe_ray_t ray;
   logic handoff;
 
-  assign line_data = s3_first ? replay_data[s3_buffer] : ram_data;
+  assign line_data = (s3_first || s3_bypass) ? replay_data[s3_buffer] : ram_data;
   assign handoff   = s3_valid && !s3_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -521,9 +539,11 @@ module xrt_fetch
 
   // A line is installed or on a register still taking waiters, never both.
   // The lookup sees the install of this cycle, so a line may be looked up in
-  // any state.
+  // any state. Record halves are never installed, and a record register may
+  // coexist with the install of its whole line.
   line_in_one_place :
-  assert property (@(posedge clk) disable iff (!rst_n) !(s1_valid && tag_hit && cam_hit));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(s1_valid && s1.kind != FETCH_INST && tag_hit && cam_hit));
   no_pick_while_stalled :
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> advance && !(urgent && s1_valid));
   credits_in_range :

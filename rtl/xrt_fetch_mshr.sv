@@ -8,6 +8,8 @@ module xrt_fetch_mshr
     input  logic                            rst_n,
     // S1 lookup and allocation
     input  line_t                           lookup_line,
+    input  logic                            lookup_record,  // instance record, read as its half
+    input  logic                            lookup_half,
     output logic                            cam_hit,
     output logic       [        MSHR_W-1:0] cam_index,
     output logic                            free_any,
@@ -23,6 +25,7 @@ module xrt_fetch_mshr
     output line_t                           start_line,
     output logic                            start_error,
     output logic                            start_inst,
+    output logic                            start_record,
     input  logic                            start_take,
     input  logic                            walk_valid,     // first delivery selected
     input  logic       [        MSHR_W-1:0] walk_index,
@@ -38,6 +41,8 @@ module xrt_fetch_mshr
     input  logic                            ar_ready,
     output logic       [        MSHR_W-1:0] ar_id,
     output line_t                           ar_line,
+    output logic                            ar_record,
+    output logic                            ar_half,
     input  logic                            r_valid,
     input  logic       [        MSHR_W-1:0] r_id,
     input  beat_data_t                      r_data,
@@ -61,6 +66,8 @@ module xrt_fetch_mshr
   logic [Regs-1:0] queued;  // burst complete, walk not started
   logic [Regs-1:0] error;
   logic [Regs-1:0] has_inst;
+  logic [Regs-1:0] record;  // reads one 64-byte record half, never installed
+  logic [Regs-1:0] record_half;
   line_t lines[Regs];
   logic [BeatW-1:0] beat[Regs];
 
@@ -70,7 +77,8 @@ module xrt_fetch_mshr
 
   always_comb begin
     for (int m = 0; m < Regs; m++) begin
-      match[m] = valid[m] && !walking[m] && (lines[m] == lookup_line);
+      match[m] = valid[m] && !walking[m] && (lines[m] == lookup_line)
+          && (record[m] == lookup_record) && (!lookup_record || record_half[m] == lookup_half);
     end
   end
 
@@ -124,6 +132,15 @@ module xrt_fetch_mshr
 
   assign r_stage_beat = beat[r_stage_id];
 
+  // A record read fills the two columns of its half, so its count starts there.
+  function automatic logic [BeatW-1:0] first_beat(logic is_record, logic half);
+    return is_record ? BeatW'({half, 1'b0}) : '0;
+  endfunction
+
+  function automatic logic [BeatW-1:0] last_beat(logic is_record, logic half);
+    return is_record ? BeatW'({half, 1'b1}) : BeatW'(BEATS_PER_LINE - 1);
+  endfunction
+
   // TABLE UPDATE
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,7 +159,7 @@ module xrt_fetch_mshr
         due[free_index]      <= 1'b1;
         error[free_index]    <= 1'b0;
         has_inst[free_index] <= 1'b0;
-        beat[free_index]     <= '0;
+        beat[free_index]     <= first_beat(lookup_record, lookup_half);
       end
       if (inst_valid) has_inst[inst_index] <= 1'b1;
       if (r_stage_valid) begin
@@ -160,7 +177,11 @@ module xrt_fetch_mshr
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_valid) lines[free_index] <= lookup_line;
+    if (alloc_valid) begin
+      lines[free_index]       <= lookup_line;
+      record[free_index]      <= lookup_record;
+      record_half[free_index] <= lookup_half;
+    end
   end
 
   // REPLAY START
@@ -196,6 +217,7 @@ module xrt_fetch_mshr
   assign start_line = lines[start_index];
   assign start_error = error[start_index];
   assign start_inst = has_inst[start_index];
+  assign start_record = record[start_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) start_pointer <= '0;
@@ -236,8 +258,10 @@ module xrt_fetch_mshr
   always_ff @(posedge clk) begin
     if (alloc_valid) ar_queue[ar_tail] <= free_index;
     if (ar_pop) begin
-      ar_id   <= ar_queue[ar_head];
-      ar_line <= lines[ar_queue[ar_head]];
+      ar_id     <= ar_queue[ar_head];
+      ar_line   <= lines[ar_queue[ar_head]];
+      ar_record <= record[ar_queue[ar_head]];
+      ar_half   <= record_half[ar_queue[ar_head]];
     end
   end
 
@@ -288,7 +312,9 @@ module xrt_fetch_mshr
     r_stage_valid |-> valid[r_stage_id] && due[r_stage_id]);
   last_on_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-    r_stage_valid |-> r_stage_last == (r_stage_beat == BeatW'(BEATS_PER_LINE - 1)));
+    r_stage_valid |-> r_stage_last == (r_stage_beat == last_beat(
+      record[r_stage_id], record_half[r_stage_id]
+  )));
   release_without_beats_due :
   assert property (@(posedge clk) disable iff (!rst_n)
     release_valid |-> valid[release_index] && !due[release_index] && !queued[release_index]
@@ -330,7 +356,9 @@ module xrt_fetch_mshr
   error_burst_ends_at_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(r_stage_valid && r_stage_last) || (valid[r_stage_id] && due[r_stage_id]
-        && r_stage_beat == BeatW'(BEATS_PER_LINE - 1)));
+        && r_stage_beat == last_beat(
+      record[r_stage_id], record_half[r_stage_id]
+  )));
 `endif
 
 endmodule

@@ -18,6 +18,7 @@ module xrt_fetch_replay
     input  line_t                           start_line,
     input  logic                            start_error,
     input  logic                            start_inst,
+    input  logic                            start_record,
     output logic                            start_take,
     input  logic                            data_busy,        // S2 still writes the line
     input  logic                            advance,          // the pipeline moves this cycle
@@ -34,6 +35,7 @@ module xrt_fetch_replay
     output logic                            deliver_first,
     output logic                            deliver_buffer,
     output logic                            deliver_error,
+    output logic                            deliver_bypass,   // every delivery from the line buffer
     input  logic                            deliver_take,
     output logic                            walk_mark_valid,
     output logic       [        MSHR_W-1:0] walk_mark_index,
@@ -98,7 +100,7 @@ module xrt_fetch_replay
   // while the walk delivers, so a walk can follow the last delivery of the
   // one before it directly. That read starts once the walk's own row has been
   // read, and it lands no earlier than the cycle in which the first delivery
-  // of the walk before leaves S3.
+  // of the walk before leaves S3, or its last one if that walk was a record's.
 
   logic walk_valid;
   logic [MSHR_W-1:0] walk_index;
@@ -106,6 +108,7 @@ module xrt_fetch_replay
   line_t walk_line;
   logic walk_error;
   logic walk_inst;
+  logic walk_record;
   logic walk_first;
   logic walk_buffer;
   logic pending_valid;
@@ -113,6 +116,7 @@ module xrt_fetch_replay
   line_t pending_line;
   logic pending_error;
   logic pending_inst;
+  logic pending_record;
   logic [BEATS_PER_LINE-1:0] issued;  // row read of the pending walk, else of the walk
   logic [BEATS_PER_LINE-1:0] landing;
   logic landing_buffer;
@@ -179,26 +183,29 @@ module xrt_fetch_replay
 
   always_ff @(posedge clk) begin
     if (start_walk) begin
-      walk_index <= start_index;
-      walk_slot  <= head[reg_index_t'(start_index)];
-      walk_line  <= start_line;
-      walk_error <= start_error;
-      walk_inst  <= start_inst || (inst_append && append_index == start_index);
+      walk_index  <= start_index;
+      walk_slot   <= head[reg_index_t'(start_index)];
+      walk_line   <= start_line;
+      walk_error  <= start_error;
+      walk_record <= start_record;
+      walk_inst   <= start_inst || (inst_append && append_index == start_index);
     end else if (walk_load) begin
-      walk_index <= pending_index;
-      walk_slot  <= head[reg_index_t'(pending_index)];
-      walk_line  <= pending_line;
-      walk_error <= pending_error;
-      walk_inst  <= pending_inst || (inst_append && append_index == pending_index);
+      walk_index  <= pending_index;
+      walk_slot   <= head[reg_index_t'(pending_index)];
+      walk_line   <= pending_line;
+      walk_error  <= pending_error;
+      walk_record <= pending_record;
+      walk_inst   <= pending_inst || (inst_append && append_index == pending_index);
     end else begin
       if (deliver_take) walk_slot <= walk_next;
       if (inst_append && append_index == walk_index) walk_inst <= 1'b1;
     end
     if (start_pending) begin
-      pending_index <= start_index;
-      pending_line  <= start_line;
-      pending_error <= start_error;
-      pending_inst  <= start_inst || (inst_append && append_index == start_index);
+      pending_index  <= start_index;
+      pending_line   <= start_line;
+      pending_error  <= start_error;
+      pending_record <= start_record;
+      pending_inst   <= start_inst || (inst_append && append_index == start_index);
     end else if (inst_append && append_index == pending_index) begin
       pending_inst <= 1'b1;
     end
@@ -235,6 +242,7 @@ module xrt_fetch_replay
       };
   assign deliver_first = walk_first;
   assign deliver_error = walk_error;
+  assign deliver_bypass = walk_record;
   assign deliver_buffer = walk_buffer;
 
   assign walk_mark_valid = deliver_take && walk_first;

@@ -50,6 +50,8 @@ module tb_fetch;
   logic node_ar_ready;
   logic [MSHR_W-1:0] node_ar_id;
   line_t node_ar_line;
+  logic node_ar_record;
+  logic node_ar_half;
   logic node_r_valid;
   logic [MSHR_W-1:0] node_r_id;
   beat_data_t node_r_data;
@@ -99,6 +101,8 @@ module tb_fetch;
       .ar_ready    (node_ar_ready),
       .ar_id       (node_ar_id),
       .ar_line     (node_ar_line),
+      .ar_record   (node_ar_record),
+      .ar_half     (node_ar_half),
       .r_valid     (node_r_valid),
       .r_id        (node_r_id),
       .r_data      (node_r_data),
@@ -121,6 +125,8 @@ module tb_fetch;
       .node_ar_ready(node_ar_ready),
       .node_ar_id   (node_ar_id),
       .node_ar_line (node_ar_line),
+      .node_ar_record(node_ar_record),
+      .node_ar_half (node_ar_half),
       .node_r_valid (node_r_valid),
       .node_r_id    (node_r_id),
       .node_r_data  (node_r_data),
@@ -215,10 +221,15 @@ module tb_fetch;
   fetch_req_t slot_req[Slots];
   int slot_time[Slots];
 
+  // A line is read whole (part 0) or as one of its record halves (part 1 + half).
+  localparam int Parts = 3;
+
   typedef struct {
     int id;
     line_t line;
-    int beat;
+    int part;
+    int beat;  // next column of the line to send
+    int last_beat;
     int ready_time;
     logic error;
     int error_beat;
@@ -228,10 +239,12 @@ module tb_fetch;
 
   burst_t bursts[$];
   logic id_open[Regs];
-  int line_open[MaxLines];  // bursts in flight for the line
-  logic line_waiting[MaxLines];  // completed clean burst not yet delivered
+  int line_open[MaxLines][Parts];  // bursts in flight for the line
+  logic line_waiting[MaxLines][Parts];  // completed clean burst not yet delivered
+  int record_reads;
   typedef struct {
     line_t line;
+    int part;
     int done_time;
     int first_end;  // first AXI_READ end of the line after the burst, 0 before it
   } failed_read_t;
@@ -268,6 +281,12 @@ module tb_fetch;
     return (kind == FETCH_NODE) ? 0 : (kind == FETCH_TRI) ? 1 : 2;
   endfunction
 
+  // Instance records are read as their own half and never share a read with
+  // the whole line.
+  function automatic int part_of(fetch_req_t req);
+    return (req.kind == FETCH_INST) ? 1 + int'(req.half) : 0;
+  endfunction
+
   // DELIVERY CHECKS
 
   function automatic void complete(slot_t slot, int pipe);
@@ -280,7 +299,7 @@ module tb_fetch;
     if (pipe_of(req.kind) != pipe) fail($sformatf("slot %0d delivered to pipe %0d", slot, pipe));
     if ({1'b0, req.line} >= window_lines)
       fail($sformatf("slot %0d line outside window delivered", slot));
-    if (int'(req.line) < MaxLines) line_waiting[req.line] = 1'b0;
+    if (int'(req.line) < MaxLines) line_waiting[req.line][part_of(req)] = 1'b0;
     if (int'(req.line) == watch_line && watch_delivered == 0 && watch_done_time > 0) begin
       watch_delivered = cycle;
       if (cycle - watch_done_time > watch_limit) begin
@@ -364,7 +383,8 @@ module tb_fetch;
       legal  = 1'b0;
       oldest = -1;
       for (int i = 0; i < failed_reads.size(); i++) begin
-        if (failed_reads[i].line == req.line && failed_reads[i].done_time < cycle) begin
+        if (failed_reads[i].line == req.line && failed_reads[i].part == part_of(req)
+            && failed_reads[i].done_time < cycle) begin
           if (failed_reads[i].first_end == 0 || failed_reads[i].first_end >= slot_time[err.slot])
             legal = 1'b1;
           if (failed_reads[i].first_end == 0 && oldest < 0) oldest = i;
@@ -419,8 +439,10 @@ module tb_fetch;
   function automatic void reset_model();
     for (int s = 0; s < Slots; s++) slot_busy[s] = 1'b0;
     for (int l = 0; l < MaxLines; l++) begin
-      line_open[l] = 0;
-      line_waiting[l] = 1'b0;
+      for (int p = 0; p < Parts; p++) begin
+        line_open[l][p] = 0;
+        line_waiting[l][p] = 1'b0;
+      end
     end
     for (int i = 0; i < Regs; i++) id_open[i] = 1'b0;
     bursts.delete();
@@ -513,31 +535,56 @@ module tb_fetch;
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
         burst_t burst;
         logic [ADDR_W-1:0] offset;
+        logic record;
         offset = axi_req.ar.addr - WindowBase;
+        record = axi_req.ar.len == 8'd1;
         burst.id = int'(axi_req.ar.id);
         burst.line = line_t'(offset >> 7);
-        burst.beat = 0;
+        burst.part = record ? 1 + int'(offset[6]) : 0;
+        burst.beat = record ? 2 * int'(offset[6]) : 0;
+        burst.last_beat = record ? burst.beat + 1 : BEATS_PER_LINE - 1;
         burst.ready_time = cycle + $urandom_range(latency_min, latency_max);
         burst.error = $urandom_range(0, 99) < error_pct;
-        burst.error_beat = error_beat_zero != 0 ? 0 : $urandom_range(0, BEATS_PER_LINE - 1);
+        burst.error_beat = error_beat_zero != 0 ? burst.beat : $urandom_range(
+            burst.beat, burst.last_beat
+        );
         burst.hold = hold_r != 0;
         burst.hold_last = 1'b0;
         if (int'(burst.line) == error_line) begin
           burst.error = 1'b1;
-          burst.error_beat = 0;
+          burst.error_beat = burst.beat;
           error_line = -1;
         end
         ar_count++;
-        if (axi_req.ar.addr < WindowBase || offset[6:0] != '0 || int'(burst.line) >= MaxLines
-            || {1'b0, burst.line} >= window_lines)
+        if (record) record_reads++;
+        if (axi_req.ar.addr < WindowBase || (record ? offset[5:0] != '0 : offset[6:0] != '0)
+            || int'(burst.line) >= MaxLines || {1'b0, burst.line} >= window_lines)
           fail($sformatf("AR address %h outside the window or misaligned", axi_req.ar.addr));
         else begin
-          if (line_open[burst.line] != 0 || line_waiting[burst.line])
-            fail($sformatf("second read of line %0d while its miss register is live", burst.line));
-          line_open[burst.line]++;
+          if (line_open[burst.line][burst.part] != 0 || line_waiting[burst.line][burst.part])
+            fail($sformatf(
+                 "second read of line %0d part %0d while its miss register is live",
+                 burst.line,
+                 burst.part
+                 ));
+          line_open[burst.line][burst.part]++;
         end
-        if (axi_req.ar.len != 8'd3 || axi_req.ar.size != 3'd5 || axi_req.ar.burst != AXI_BURST_INCR
-            || axi_req.ar.cache != 4'b0011 || axi_req.ar.prot != 3'b000)
+        if (record) begin
+          // A record read must serve an instance lookup of that half.
+          logic wanted;
+          wanted = 1'b0;
+          for (int s = 0; s < Slots; s++) begin
+            if (slot_busy[s] && slot_req[s].kind == FETCH_INST && slot_req[s].line == burst.line
+                && part_of(slot_req[s]) == burst.part)
+              wanted = 1'b1;
+          end
+          if (!wanted)
+            fail($sformatf("record read of line %0d part %0d that no lookup asked for", burst.line,
+                           burst.part));
+        end
+        if (!(axi_req.ar.len == 8'd3 || axi_req.ar.len == 8'd1) || axi_req.ar.size != 3'd5
+            || axi_req.ar.burst != AXI_BURST_INCR || axi_req.ar.cache != 4'b0011
+            || axi_req.ar.prot != 3'b000)
           fail("AR attributes wrong");
         if (burst.id >= Regs || id_open[burst.id])
           fail($sformatf("AR ID %0d reused or out of range", burst.id));
@@ -558,7 +605,7 @@ module tb_fetch;
         ready.delete();
         for (int i = 0; i < bursts.size(); i++) begin
           if (bursts[i].ready_time <= cycle && !bursts[i].hold
-              && !(bursts[i].hold_last && bursts[i].beat == BEATS_PER_LINE - 1))
+              && !(bursts[i].hold_last && bursts[i].beat == bursts[i].last_beat))
             ready.push_back(i);
         end
         if (ready.size() > 0) begin
@@ -584,15 +631,17 @@ module tb_fetch;
           axi_rsp.r.id <= 8'(burst.id);
           axi_rsp.r.data <= data;
           axi_rsp.r.resp <= bad ? 2'b10 : AXI_RESP_OKAY;
-          axi_rsp.r.last <= burst.beat == BEATS_PER_LINE - 1;
-          if (burst.beat == BEATS_PER_LINE - 1) begin
+          axi_rsp.r.last <= burst.beat == burst.last_beat;
+          if (burst.beat == burst.last_beat) begin
             id_open[burst.id] = 1'b0;
-            line_open[burst.line]--;
+            line_open[burst.line][burst.part]--;
             reads_open--;
             // The end is visible to the unit from the next cycle.
             if (burst.error)
-              failed_reads.push_back('{line: burst.line, done_time: cycle, first_end: 0});
-            else line_waiting[burst.line] = 1'b1;
+              failed_reads.push_back(
+                  '{line: burst.line, part: burst.part, done_time: cycle, first_end: 0}
+              );
+            else line_waiting[burst.line][burst.part] = 1'b1;
             if (int'(burst.line) == watch_line) watch_done_time = cycle + 1;
             bursts.delete(pick_index);
           end else begin
@@ -652,6 +701,12 @@ module tb_fetch;
   int cover_error_same_line;
   int cover_stalled_replay;
   int cover_inst_at_start;
+  int cover_record_merge;
+  int cover_record_same_line;
+  int cover_record_hold;
+  int cover_record_error_walk;
+  int cover_record_hit;
+  int cover_record_install;
   int cover_miss_beside_urgent;
   int overflow_max;
 
@@ -685,6 +740,19 @@ module tb_fetch;
       if (u_fetch.start_take && u_fetch.append_valid && !u_fetch.append_overflow
           && u_fetch.append_req.kind == FETCH_INST && u_fetch.append_index == u_fetch.start_index)
         cover_inst_at_start++;
+      if (u_fetch.append_valid && !u_fetch.append_overflow && !u_fetch.append_alloc
+          && u_fetch.append_req.kind == FETCH_INST)
+        cover_record_merge++;
+      if (u_fetch.deliver_take && u_fetch.same_line && u_fetch.deliver_bypass)
+        cover_record_same_line++;
+      if (u_fetch.data_busy && u_fetch.s2_bypass && !u_fetch.s2_first && u_fetch.start_valid)
+        cover_record_hold++;
+      if (u_fetch.deliver_take && u_fetch.deliver_error && u_fetch.deliver_bypass)
+        cover_record_error_walk++;
+      if (u_fetch.s1_fire && u_fetch.s1_hit && u_fetch.s1.kind == FETCH_INST) cover_record_hit++;
+      if (u_fetch.s1_fire && u_fetch.install_valid && u_fetch.s1.kind == FETCH_INST
+          && u_fetch.s1.line == u_fetch.s2.line)
+        cover_record_install++;
       if (u_fetch.s1_fire && !u_fetch.s1_to_s2 && u_fetch.deliver_take && u_fetch.urgent)
         cover_miss_beside_urgent++;
       if (int'(u_fetch.u_replay.overflow_count) > overflow_max)
@@ -703,9 +771,13 @@ module tb_fetch;
     if (!rst_n || (pick_valid && pick_ready) || picks_done != last_done) quiet_cycles <= 0;
     else quiet_cycles <= quiet_cycles + 1;
     last_done <= picks_done;
-    if (quiet_cycles > WatchdogCycles)
+    if (quiet_cycles > WatchdogCycles) begin
+      $display("%0d: stuck with S1 %0d S2 %0d S3 %0d, credits %0d %0d %0d, delivery %0d, picks %0d of %0d",
+               cycle, u_fetch.s1_valid, u_fetch.s2_valid, u_fetch.s3_valid, u_fetch.credits[0],
+               u_fetch.credits[1], u_fetch.credits[2], u_fetch.deliver_valid, picks_done, picks_issued);
       $fatal(1, "%0d: cycle watchdog, no pick accepted or completed for %0d cycles", cycle,
              WatchdogCycles);
+    end
   end
 
   // CHECKS OF RESET BEHAVIOUR
@@ -791,6 +863,16 @@ module tb_fetch;
     req.kind = kind;
     req.line = line_t'(line);
     req.tri_mask = 2'b11;
+    forced.push_back(req);
+  endfunction
+
+  function automatic void force_record(int line, int half);
+    fetch_req_t req;
+    req = '0;
+    req.mode = MODE_BLAS;
+    req.kind = FETCH_INST;
+    req.line = line_t'(line);
+    req.half = 1'(half);
     forced.push_back(req);
   endfunction
 
@@ -892,10 +974,10 @@ module tb_fetch;
     return -1;
   endfunction
 
-  // An instance waiter whose append lands in the cycle its register starts
-  // the walk must still make the walk steal picks. Hits fill every pick, and
-  // the instance waiter is last of four, so each delivery without a steal
-  // waits four cycles.
+  // An instance waiter whose append lands in the cycle its record register
+  // starts the walk must be delivered by that walk, which steals picks. Hits
+  // fill every pick, and the waiter is last of four, so each delivery
+  // without a steal would wait four cycles.
   task automatic run_inst_start();
     int hits;
     int line;
@@ -921,13 +1003,13 @@ module tb_fetch;
           line = CacheLines * 2 + 1 + 2 * attempt;
           inst_line = line;
           inst_delivered = 0;
-          force_pick(line, FETCH_NODE);
-          force_pick(line, FETCH_TRI);
-          force_pick(line, FETCH_NODE);
+          force_record(line, 0);
+          force_record(line, 0);
+          force_record(line, 0);
           // Hold the last beat, then release it around the instance lookup
           while (burst_of(line) < 0) @(posedge clk);
           bursts[burst_of(line)].hold_last = 1'b1;
-          while (bursts[burst_of(line)].beat != BEATS_PER_LINE - 1) @(posedge clk);
+          while (bursts[burst_of(line)].beat != bursts[burst_of(line)].last_beat) @(posedge clk);
           watch_line = line;
           watch_done_time = 0;
           watch_delivered = 0;
@@ -983,6 +1065,11 @@ module tb_fetch;
     do_invalidate();
   endtask
 
+  int record_reads_before;
+  int reads_before;
+  int record_joined;
+  int record_read_again;
+
   task automatic run_meet(string name);
     int sets;
     sets = CFG.cache_sets;
@@ -1011,7 +1098,7 @@ module tb_fetch;
           force_pick(line, FETCH_NODE);
           wait_last_beat(line);
           repeat (offset) @(posedge clk);
-          force_pick(line, FETCH_INST);
+          force_pick(line, FETCH_TRI);
         end
         "install_line": begin
           force_pick(line, FETCH_NODE);
@@ -1052,11 +1139,83 @@ module tb_fetch;
           repeat (offset) @(posedge clk);
           for (int i = 1; i <= 6; i++) force_pick(line + i, FETCH_NODE);
         end
+        "record_merge": begin
+          // Both halves and the whole line at once: three reads. A record
+          // looked up around the install of the whole line hits.
+          record_reads_before = record_reads;
+          reads_before = ar_count;
+          force_record(line, 0);
+          force_record(line, 0);
+          force_record(line, 1);
+          force_pick(line, FETCH_NODE);
+          force_record(line, 1);
+          force_pick(line, FETCH_TRI);
+          force_record(line, 0);
+          wait_idle(DrainLimit);
+          if (record_reads - record_reads_before != 2 || ar_count - reads_before != 3)
+            fail($sformatf(
+                 "record_merge: %0d reads, %0d of records, expected 3 and 2",
+                 ar_count - reads_before,
+                 record_reads - record_reads_before
+                 ));
+          fresh_cache();
+          force_pick(line, FETCH_NODE);
+          force_pick(line, FETCH_TRI);
+          wait_last_beat(line);
+          repeat (offset) @(posedge clk);
+          force_record(line, offset % 2);
+        end
+        "record_append": begin
+          // A second record lookup joins the read, or reads again once the
+          // walk has started.
+          record_reads_before = record_reads;
+          force_record(line, 1);
+          force_record(line, 1);
+          wait_last_beat(line);
+          repeat (offset) @(posedge clk);
+          force_record(line, 1);
+          force_pick(line, FETCH_NODE);
+          wait_idle(DrainLimit);
+          if (record_reads - record_reads_before == 1) record_joined++;
+          else if (record_reads - record_reads_before == 2) record_read_again++;
+          else fail($sformatf("record_append: %0d record reads", record_reads - record_reads_before));
+        end
+        "record_hold": begin
+          // The transform credits run out in the middle of a record walk,
+          // while the next register is complete: its row read must wait.
+          while (credit_due[0].size() + credit_due[1].size() + credit_due[2].size() > 0)
+            @(posedge clk);
+          credit_hold = 1;
+          for (int i = 0; i < CFG.xform_fifo_depth - 1 - offset % 3; i++)
+            force_record(MaxLines - 1 - i, 0);
+          wait_idle(DrainLimit);
+          for (int i = 0; i < 3; i++) force_record(line, 0);
+          force_pick(line + sets, FETCH_NODE);
+          force_pick(line + sets, FETCH_TRI);
+          force_record(line + 2 * sets, 1);
+          repeat (60 + offset) @(posedge clk);
+          credit_hold = 0;
+        end
+        "record_error": begin
+          // The record read fails, the whole line of the same record does
+          // not, and another record lookup meets the failed walk.
+          error_line = line;
+          force_record(line, 0);
+          force_record(line, 0);
+          force_pick(line, FETCH_NODE);
+          force_record(line, 1);
+          wait_last_beat(line);
+          repeat (offset) @(posedge clk);
+          force_record(line, 0);
+          force_pick(line, FETCH_TRI);
+        end
         default: fail($sformatf("unknown case %s", name));
       endcase
       wait_idle(DrainLimit);
+      credit_hold = 0;
       err_ready_force = -1;
-      if (watch_line >= 0 && watch_delivered == 0 && name != "error_same_line" && name != "stall_append")
+      if (watch_line >= 0 && watch_delivered == 0 && name != "error_same_line" && name != "stall_append"
+          && name != "record_error")
         fail($sformatf("%s: line %0d never delivered", name, line));
     end
     case (name)
@@ -1068,6 +1227,21 @@ module tb_fetch;
       "stall_append": if (cover_stalled_replay == 0) fail("no first delivery waited on a stall");
       "urgent_miss":
       if (cover_miss_beside_urgent == 0) fail("no missing lookup went beside an urgent delivery");
+      "record_merge": begin
+        if (cover_record_merge == 0) fail("no record lookup joined a record read");
+        if (cover_record_hit == 0) fail("no record lookup hit an installed line");
+        if (cover_record_install == 0) fail("no record lookup met the install of its line");
+      end
+      "record_append": begin
+        if (record_joined == 0) fail("no record lookup joined a read before its walk");
+        if (record_read_again == 0) fail("no record lookup after its walk started read again");
+        if (cover_record_same_line == 0) fail("no record lookup met its first delivery");
+      end
+      "record_hold": if (cover_record_hold == 0) fail("no record delivery held a row read");
+      "record_error": begin
+        if (cover_record_error_walk == 0) fail("no failed record read ended its waiters");
+        if (ended_axi == 0) fail("no ray ended with AXI_READ");
+      end
       default: ;
     endcase
   endtask
@@ -1094,6 +1268,7 @@ module tb_fetch;
     inst_delivered = 0;
     reads_open_max = 0;
     ar_count = 0;
+    record_reads = 0;
     credit_limit[0] = CFG.box_fifo_depth;
     credit_limit[1] = CFG.tri_fifo_depth;
     credit_limit[2] = CFG.xform_fifo_depth;
@@ -1151,7 +1326,8 @@ module tb_fetch;
         run_random();
       end
       "steal": run_steal();
-      "error_same_line", "append_last", "install_line", "victim_hit", "stall_append", "urgent_miss": begin
+      "error_same_line", "append_last", "install_line", "victim_hit", "stall_append", "urgent_miss",
+          "record_merge", "record_append", "record_hold", "record_error": begin
         window_lines = (LINE_W + 1)'(MaxLines);
         run_meet(test_name);
       end
@@ -1178,8 +1354,8 @@ module tb_fetch;
         "test %s: %0d picks, box %0d tri %0d xform %0d, WINDOW %0d AXI_READ %0d, hits %0d misses %0d",
         test_name, picks_done, delivered_pipe[0], delivered_pipe[1], delivered_pipe[2],
         ended_window, ended_axi, hit_count, miss_count);
-    $display("reads %0d, most outstanding %0d, overflow most %0d pushes %0d, steals %0d", ar_count,
-             reads_open_max, overflow_max, cover_overflow, cover_steal);
+    $display("reads %0d (records %0d), most outstanding %0d, overflow most %0d pushes %0d, steals %0d",
+             ar_count, record_reads, reads_open_max, overflow_max, cover_overflow, cover_steal);
     $display(
         "covered: victim hit %0d, install line %0d, same line %0d, append forward %0d, inst jump %0d, error walks %0d, blocked columns %0d",
         cover_victim_hit, cover_install_line, cover_same_line, cover_append_forward,

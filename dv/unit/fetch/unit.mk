@@ -7,7 +7,8 @@ FETCH_TB := dv/unit/fetch/tb_fetch.sv
 # use blocking updates across always blocks on purpose.
 FETCH_VFLAGS := $(VERILATOR_FLAGS) --binary --top-module tb_fetch -Wno-fatal -Wno-lint -Wno-style
 FETCH_SMALL_TESTS := random stress errors overflow invalidate reset steal inst_jump inst_start install \
-	error_same_line append_last install_line victim_hit stall_append urgent_miss
+	error_same_line append_last install_line victim_hit stall_append urgent_miss record_merge \
+	record_append record_hold record_error
 FETCH_DEFAULT_TESTS := random stress errors overflow steal inst_jump inst_start install
 FETCH_SEEDS ?= 1 2 3
 # Four-state runs from an unknown start, shorter
