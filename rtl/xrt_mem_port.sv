@@ -16,6 +16,8 @@ module xrt_mem_port
     output logic                    node_ar_ready,
     input  logic       [MSHR_W-1:0] node_ar_id,
     input  line_t                   node_ar_line,
+    input  logic                    node_ar_record,  // one 64-byte instance record half
+    input  logic                    node_ar_half,
     output logic                    node_r_valid,
     output logic       [MSHR_W-1:0] node_r_id,
     output beat_data_t              node_r_data,
@@ -46,6 +48,7 @@ module xrt_mem_port
   localparam int NodeIds = 1 << MSHR_W;
   localparam int CountW = SLOT_W + 3;
   localparam logic [7:0] NodeLen = 8'(BEATS_PER_LINE - 1);
+  localparam logic [7:0] RecordLen = 8'(BEATS_PER_LINE / 2 - 1);
   localparam logic [2:0] BeatSize = 3'd5;
   localparam logic [3:0] AxCache = 4'b0011;
 
@@ -73,8 +76,8 @@ module xrt_mem_port
   always_ff @(posedge clk) begin
     if (node_ar_ready && node_ar_valid) begin
       node_stage.id    <= {1'b0, node_ar_id};
-      node_stage.addr  <= window_base + {11'b0, node_ar_line, 7'b0};
-      node_stage.len   <= NodeLen;
+      node_stage.addr  <= window_base + {11'b0, node_ar_line, node_ar_record && node_ar_half, 6'b0};
+      node_stage.len   <= node_ar_record ? RecordLen : NodeLen;
       node_stage.size  <= BeatSize;
       node_stage.burst <= AXI_BURST_INCR;
       node_stage.cache <= AxCache;

@@ -125,6 +125,8 @@ module xrt_top
   logic node_ar_ready;
   logic [MSHR_W-1:0] node_ar_id;
   line_t node_ar_line;
+  logic node_ar_record;
+  logic node_ar_half;
   logic node_r_valid;
   logic [MSHR_W-1:0] node_r_id;
   beat_data_t node_r_data;
@@ -161,6 +163,8 @@ module xrt_top
       .ar_ready      (node_ar_ready),
       .ar_id         (node_ar_id),
       .ar_line       (node_ar_line),
+      .ar_record     (node_ar_record),
+      .ar_half       (node_ar_half),
       .r_valid       (node_r_valid),
       .r_id          (node_r_id),
       .r_data        (node_r_data),
@@ -206,6 +210,8 @@ module xrt_top
       .node_ar_ready  (node_ar_ready),
       .node_ar_id     (node_ar_id),
       .node_ar_line   (node_ar_line),
+      .node_ar_record (node_ar_record),
+      .node_ar_half   (node_ar_half),
       .node_r_valid   (node_r_valid),
       .node_r_id      (node_r_id),
       .node_r_data    (node_r_data),

@@ -282,7 +282,9 @@ module tb_latency
       kind = kind_e'(k);
       if (count[k] == 0) begin
         $display("LATENCY %s no samples (limit %0d)", kind_name(kind), limit_of(kind));
-        if (enforce) begin
+        // Instance records are not cached, so a record hits only in a line
+        // that a scene also reaches as a node or triangle line.
+        if (enforce && kind != AFTER_HIT) begin
           $display("ERROR: latency monitor took no %s sample", kind_name(kind));
           failures++;
         end

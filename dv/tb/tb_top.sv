@@ -287,8 +287,10 @@ module tb_top;
       end else begin
         if (ar.id >= 128) fail($sformatf("node read with ID %h", ar.id));
         else if (node_busy[ar.id[6:0]]) fail($sformatf("node read ID %0d reused before RLAST", ar.id));
-        if (ar.len != 3) fail($sformatf("node read with length %0d", ar.len + 1));
-        if (addr[6:0] != 0) fail($sformatf("node read at %h not line aligned", addr));
+        // An instance record is read as its own 64-byte half.
+        if (ar.len != 3 && ar.len != 1) fail($sformatf("node read with length %0d", ar.len + 1));
+        if (ar.len == 3 && addr[6:0] != 0) fail($sformatf("node read at %h not line aligned", addr));
+        if (ar.len == 1 && addr[5:0] != 0) fail($sformatf("record read at %h not aligned", addr));
         if (addr >= spill_base && addr < spill_base + 256 * 1024)
           fail($sformatf("node read at %h inside the spill area", addr));
         else if (tb_line_expected(addr) == 0)

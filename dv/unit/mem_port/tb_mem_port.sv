@@ -62,6 +62,8 @@ module tb_mem_port;
       .node_ar_ready(node_ar_ready),
       .node_ar_id   (node_ar_id),
       .node_ar_line (node_ar_line),
+      .node_ar_record(1'b0),
+      .node_ar_half  (1'b0),
       .node_r_valid (node_r_valid),
       .node_r_id    (node_r_id),
       .node_r_data  (node_r_data),
