@@ -180,6 +180,7 @@ module xrt_fetch
       .free_index   (free_index),
       .free_count   (free_count),
       .alloc_valid  (alloc_valid),
+      .join_valid   (s1_fire && !s1_to_s2 && cam_hit),
       .inst_valid   (append_valid && !append_overflow && append_req.kind == FETCH_INST),
       .inst_index   (append_index),
       .start_valid  (start_valid),
@@ -609,6 +610,19 @@ module xrt_fetch
   assert property (@(posedge clk) disable iff (!rst_n) deliver_take |-> !(s1_fire && s1_to_s2));
   invalidate_idle :
   assert property (@(posedge clk) disable iff (!rst_n) invalidate |-> !busy);
+
+  // COVER POINTS
+
+  c_merge_held_at_first_delivery :
+  cover property (@(posedge clk) disable iff (!rst_n) deliver_take && same_line);
+  c_miss_beside_urgent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s1_fire && !s1_to_s2 && deliver_take && urgent);
+  c_record_hold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    data_busy && s2_bypass && !s2_first && start_valid);
+  c_record_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_fire && s1_hit && s1.kind == FETCH_INST);
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ module xrt_fetch_mshr
     output logic       [        MSHR_W-1:0] free_index,
     output logic       [          MSHR_W:0] free_count,
     input  logic                            alloc_valid,
+    input  logic                            join_valid,     // checks only
     // waiter bookkeeping
     input  logic                            inst_valid,
     input  logic       [        MSHR_W-1:0] inst_index,
@@ -359,6 +360,58 @@ module xrt_fetch_mshr
         && r_stage_beat == last_beat(
       record[r_stage_id], record_half[r_stage_id]
   )));
+
+  // COVER POINTS
+
+  logic [Regs-1:0] requested;  // AR accepted since allocation
+  logic join_fresh;  // the joined register has no beat yet
+  logic beat_record;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requested <= '0;
+    end else begin
+      if (alloc_valid) requested[free_index] <= 1'b0;
+      if (ar_valid && ar_ready) requested[ar_id] <= 1'b1;
+    end
+  end
+
+  assign join_fresh  = beat[cam_index] == first_beat(record[cam_index], record_half[cam_index]);
+  assign beat_record = record[r_stage_id];
+
+  c_merge_waiting_ar :
+  cover property (@(posedge clk) disable iff (!rst_n) join_valid && !requested[cam_index]);
+  c_merge_read_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    join_valid && requested[cam_index] && due[cam_index] && join_fresh);
+  c_merge_beats_arrived :
+  cover property (@(posedge clk) disable iff (!rst_n) join_valid && due[cam_index] && !join_fresh);
+  c_merge_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) join_valid && queued[cam_index]);
+  c_merge_walk_starting :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    join_valid && !due[cam_index] && !queued[cam_index]);
+  c_record_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) join_valid && record[cam_index]);
+
+  c_error_beat_0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_stage_valid && r_stage_error && !beat_record && r_stage_beat == BeatW'(0));
+  c_error_beat_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_stage_valid && r_stage_error && !beat_record && r_stage_beat == BeatW'(1));
+  c_error_beat_2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_stage_valid && r_stage_error && !beat_record && r_stage_beat == BeatW'(2));
+  c_error_beat_3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_stage_valid && r_stage_error && !beat_record && r_stage_beat == BeatW'(3));
+  c_record_error_beat_0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_stage_valid && r_stage_error && beat_record && !r_stage_beat[0]);
+  c_record_error_beat_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_stage_valid && r_stage_error && beat_record && r_stage_beat[0]);
 `endif
 
 endmodule

@@ -363,6 +363,14 @@ module xrt_fetch_replay
   assert property (@(posedge clk) disable iff (!rst_n)
     !release_valid || (parked_count[reg_index_t'(release_index)] == (SlotW + 1)'(1)
         && !(list_append && append_index == release_index)));
+
+  // COVER POINTS
+
+  c_record_second_delivery :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    deliver_take && deliver_bypass && !deliver_first);
+  c_record_append_at_last :
+  cover property (@(posedge clk) disable iff (!rst_n) deliver_take && walk_record && append_here);
 `endif
 
 endmodule
