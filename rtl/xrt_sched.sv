@@ -619,6 +619,15 @@ module xrt_sched
       32'(front_count) + 32'(order_count) <= NUM_SLOTS)
   else $error("express requests outnumber the slots");
 
+  // COVER POINTS
+
+  c_express_order_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      32'(front_count) == EXPRESS_DEPTH && 32'(order_count) > EXPRESS_DEPTH);
+
+  c_turn_over_express :
+  cover property (@(posedge clk) disable iff (!rst_n) take_starve && (front_valid || order_valid));
+
   for (genvar k = 0; k < NUM_CLASSES; k++) begin : gen_class_checks
     assert property (@(posedge clk) disable iff (!rst_n)
         cand_valid_q[k] |-> ready_q[cand_slot_q[k]] && class_q[cand_slot_q[k]] == class_t'(k))

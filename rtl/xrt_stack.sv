@@ -872,6 +872,12 @@ module xrt_stack
       spill_en |-> block_writes[s1][spill_blk] != '1)
   else $error("more than two spills of slot %0d block %0d open", p1_slot, spill_blk);
 
+  // cover points
+  c_spill_during_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) spill_en && read_open[s1]);
+
+  c_refill_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) p1_valid && land_done && fill_drop_now);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

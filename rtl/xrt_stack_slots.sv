@@ -393,6 +393,11 @@ module xrt_stack_slots
       wake
   ))
   else $error("wake changed while stalled");
+
+  // cover points
+  c_fill_waits_for_b :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      outcome_valid && outcome.fill && control_next[outcome_slot].fill_wait);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
