@@ -33,10 +33,11 @@ module tb_cover
     EV_WRITE_ERROR_LOG       = 13,
     EV_FILL_ERROR_END        = 14,
     EV_FILL_ERROR_LOG        = 15,
-    EV_BAD_MATRIX            = 16
+    EV_BAD_MATRIX            = 16,
+    EV_WRITE_ERROR_AFTER_END = 17
   } event_e;
 
-  localparam int EVENTS = 17;
+  localparam int EVENTS = 18;
 
   covergroup cg_model with function sample (int event_index);
     cp_event: coverpoint event_index {
@@ -57,6 +58,7 @@ module tb_cover
       bins fill_error_end = {EV_FILL_ERROR_END};
       bins fill_error_log = {EV_FILL_ERROR_LOG};
       bins bad_matrix = {EV_BAD_MATRIX};
+      bins write_error_after_end = {EV_WRITE_ERROR_AFTER_END};
     }
   endgroup
 

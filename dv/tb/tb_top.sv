@@ -46,6 +46,8 @@ module tb_top;
   import "DPI-C" function int unsigned tb_cover_take();
   import "DPI-C" function void tb_stack_error(int code, longint address, longint issued);
   import "DPI-C" function longint tb_stack_outcome(int kind, int logged);
+  import "DPI-C" function longint tb_stack_after_end(int kind);
+  import "DPI-C" function longint tb_stack_gap_max();
   import "DPI-C" function void tb_mem_poison(longint address);
   import "DPI-C" function int tb_optional_left();
   import "DPI-C" function longint tb_optional_count(int code);
@@ -867,6 +869,10 @@ module tb_top;
     check_minimum("write_log", tb_stack_outcome(0, 1));
     check_minimum("fill_end", tb_stack_outcome(1, 0));
     check_minimum("fill_log", tb_stack_outcome(1, 1));
+    $display("stack errors after the ray's final response: %0d writes, %0d fills; longest wait from an error logged in flight to its final response %0d cycles",
+             tb_stack_after_end(0), tb_stack_after_end(1), tb_stack_gap_max());
+    check_minimum("write_after_end", tb_stack_after_end(0));
+    check_minimum("fill_after_end", tb_stack_after_end(1));
     if (tb_reread_after_resume() < longint'(tb_cfg("expect_min_reread", 0)))
       fail($sformatf("only %0d resumed candidates found their line evicted", tb_reread_after_resume()));
     if (measure) begin

@@ -46,7 +46,8 @@ enum {
   COVER_WRITE_ERROR_LOG,
   COVER_FILL_ERROR_END,
   COVER_FILL_ERROR_LOG,
-  COVER_BAD_MATRIX
+  COVER_BAD_MATRIX,
+  COVER_WRITE_ERROR_AFTER_END
 };
 
 /* Stack errors delivered to a slot whose ray has not yet given its final response */
@@ -55,6 +56,7 @@ typedef struct {
   int count;
   int code[MAX_SLOT_ERRORS];
   uint32_t addr[MAX_SLOT_ERRORS];
+  long long cycle[MAX_SLOT_ERRORS];
 } slot_errors_t;
 
 static xrt_cfg_t cfg;
@@ -79,6 +81,8 @@ static long long now;
 static long long final_cycle[256];
 static slot_errors_t slot_errors[256];
 static long stack_outcome[2][2];  /* [write, fill][ended, logged] */
+static long after_end[2];          /* logged because the ray had given its final response */
+static long long gap_max;          /* error to final response, for errors logged in flight */
 static uint32_t cover_pending;
 static int last_seq[256];
 static long errors_reported;
@@ -332,6 +336,9 @@ void tb_stack_error(int code, long long address, long long issued)
     add_event(code, -1, (uint32_t)address);
     stack_outcome[stack_kind(code)][1]++;
     cover_pending |= 1u << (code == XRT_AXI_WRITE ? COVER_WRITE_ERROR_LOG : COVER_FILL_ERROR_LOG);
+    if (code == XRT_AXI_WRITE)
+      cover_pending |= 1u << COVER_WRITE_ERROR_AFTER_END;
+    after_end[stack_kind(code)]++;
     return;
   }
   slot_errors_t *p = &slot_errors[slot];
@@ -341,10 +348,13 @@ void tb_stack_error(int code, long long address, long long issued)
   }
   p->code[p->count] = code;
   p->addr[p->count] = (uint32_t)address;
+  p->cycle[p->count] = now;
   p->count++;
 }
 
 long tb_stack_outcome(int kind, int logged) { return stack_outcome[kind & 1][logged & 1]; }
+long tb_stack_after_end(int kind) { return after_end[kind & 1]; }
+long long tb_stack_gap_max(void) { return gap_max; }
 
 /* Returns 1 when the final response is a stack ending that the errors allow */
 static int resolve_stack_errors(expect_t *e, int tag, int slot, int status)
@@ -380,6 +390,8 @@ static int resolve_stack_errors(expect_t *e, int tag, int slot, int status)
     add_event_opt(status, tag, 0, 1);
   }
   for (int i = 0; i < count; i++) {
+    if (now - p->cycle[i] > gap_max)
+      gap_max = now - p->cycle[i];
     add_event_opt(p->code[i], -1, p->addr[i], ambiguous);
     stack_outcome[stack_kind(p->code[i])][1]++;
     cover_pending |= 1u << (p->code[i] == XRT_AXI_WRITE ? COVER_WRITE_ERROR_LOG
@@ -616,6 +628,7 @@ int tb_log_entry(int code, int slot, int tag, unsigned int info)
           p->count--;
           p->code[i] = p->code[p->count];
           p->addr[i] = p->addr[p->count];
+          p->cycle[i] = p->cycle[p->count];
           expected_count[code]++;
           stack_outcome[stack_kind(code)][1]++;
           cover_pending |= 1u << (code == XRT_AXI_WRITE ? COVER_WRITE_ERROR_LOG
