@@ -127,17 +127,19 @@ port: ``hit``, ``miss``, ``bad_origin``, ``bad_direction``,
 ``cg_log.cp_code`` has one bin for each code read from the error log (codes
 2 to 15), with the same names plus ``bad_matrix`` and ``bad_resume``.
 
-=================================  ==========================================  =================
-Event                              Cover point                                 Case
-=================================  ==========================================  =================
-spill write error ends its ray     ``cg_model.cp_event.write_error_end``       spill_write_error
-spill write error only logged      ``cg_model.cp_event.write_error_log``       spill_write_error
-fill read error ends its ray       ``cg_model.cp_event.fill_error_end``        stack_fill_error
-fill read error only logged        ``cg_model.cp_event.fill_error_log``        stack_fill_error
-any spill write error response     ``c_write_error``                           spill_write_error
-instance rejected by the matrix    ``cg_model.cp_event.bad_matrix``            tlas_opaque
+=================================  ============================================  =================
+Event                              Cover point                                   Case
+=================================  ============================================  =================
+spill write error ends its ray     ``cg_model.cp_event.write_error_end``         spill_write_error
+spill write error only logged      ``cg_model.cp_event.write_error_log``         spill_write_error
+spill write error after its ray's  ``cg_model.cp_event.write_error_after_end``   spill_write_error
+final response
+fill read error ends its ray       ``cg_model.cp_event.fill_error_end``          stack_fill_error
+fill read error only logged        ``cg_model.cp_event.fill_error_log``          stack_fill_error
+any spill write error response     ``c_write_error``                             spill_write_error
+instance rejected by the matrix    ``cg_model.cp_event.bad_matrix``              tlas_opaque
 check
-=================================  ==========================================  =================
+=================================  ============================================  =================
 
 Resume commands
 ~~~~~~~~~~~~~~~
