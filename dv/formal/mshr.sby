@@ -1,15 +1,20 @@
 [tasks]
+cover
 order
 progress
 
 [options]
-mode prove
+~cover: mode prove
+cover: mode cover
+cover: depth 40
 
 [engines]
-abc pdr
+~cover: abc pdr
+cover: smtbmc yices
 
 [script]
 order: read_slang -D SYNTHESIS xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1p.sv xrt_fetch_mshr.sv xrt_fv_mshr.sv --top xrt_fv_mshr
+cover: read_slang -D SYNTHESIS -D FV_COVER xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1p.sv xrt_fetch_mshr.sv xrt_fv_mshr.sv --top xrt_fv_mshr
 progress: read_slang -D SYNTHESIS -D FV_PROGRESS xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1p.sv xrt_fetch_mshr.sv xrt_fv_mshr.sv --top xrt_fv_mshr
 prep -top xrt_fv_mshr
 flatten

@@ -15,10 +15,13 @@ return responses
 return progress
 return resume
 return resume_stale
+return cover
 sched order
 sched progress
+sched cover
 mshr order
 mshr progress
+mshr cover
 "
 
 run_task() {
@@ -28,7 +31,7 @@ run_task() {
   rc=$?
   if [ $rc -eq 124 ]; then
     status=TIMEOUT
-  elif grep -q "DONE (PASS, rc=0)" "$build/$name.log" && [ $rc -eq 0 ]; then
+  elif [ $rc -eq 0 ] && grep -q "DONE (PASS, rc=0)" "$build/$name.log"; then
     status=PASS
   elif grep -q "DONE (FAIL" "$build/$name.log"; then
     status=FAIL

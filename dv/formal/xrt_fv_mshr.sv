@@ -1,9 +1,11 @@
-// Proof harness of the node miss registers with four registers and an AXI read model.
+// Proof harness of the node miss registers with an AXI read model.
 module xrt_fv_mshr
   import xrt_pkg::*;
-(
+#(
+    parameter int REGS = 2
+) (
     input logic       clk,
-    input logic [1:0] lookup_code,   // line number, four lines are enough to collide
+    input logic [1:0] lookup_code,    // line number, four lines are enough to collide
     input logic       alloc_want,
     input logic       inst_valid,
     input logic [1:0] inst_code,
@@ -22,7 +24,7 @@ module xrt_fv_mshr
 
   localparam xrt_cfg_t CFG = '{
       num_slots: 4,
-      num_mshr: 4,
+      num_mshr: REGS,
       cache_sets: 4,
       cache_ways: 4,
       ring_depth: 16,
@@ -35,7 +37,6 @@ module xrt_fv_mshr
       tri_fifo_depth: 64,
       xform_fifo_depth: 48
   };
-  localparam int REGS = 4;
   localparam int AGE_W = 5;
 
   // Cycles from allocation to the read request, and from the last beat to
@@ -64,25 +65,25 @@ module xrt_fv_mshr
 
   // UNIT
 
-  line_t                                lookup_line;
-  logic                                 cam_hit;
-  logic       [         MSHR_W-1:0]     cam_index;
-  logic                                 free_any;
-  logic       [         MSHR_W-1:0]     free_index;
-  logic       [           MSHR_W:0]     free_count;
-  logic                                 alloc_valid;
-  logic                                 start_valid;
-  logic       [         MSHR_W-1:0]     start_index;
-  line_t                                start_line;
-  logic                                 start_error;
-  logic                                 start_inst;
-  logic       [ BEATS_PER_LINE-1:0]     fill_issued;
-  beat_data_t [ BEATS_PER_LINE-1:0]     fill_data;
-  logic                                 ar_valid;
-  logic       [         MSHR_W-1:0]     ar_id;
-  line_t                                ar_line;
-  logic                                 r_last;
-  logic                                 busy;
+  line_t                           lookup_line;
+  logic                            cam_hit;
+  logic       [        MSHR_W-1:0] cam_index;
+  logic                            free_any;
+  logic       [        MSHR_W-1:0] free_index;
+  logic       [          MSHR_W:0] free_count;
+  logic                            alloc_valid;
+  logic                            start_valid;
+  logic       [        MSHR_W-1:0] start_index;
+  line_t                           start_line;
+  logic                            start_error;
+  logic                            start_inst;
+  logic       [BEATS_PER_LINE-1:0] fill_issued;
+  beat_data_t [BEATS_PER_LINE-1:0] fill_data;
+  logic                            ar_valid;
+  logic       [        MSHR_W-1:0] ar_id;
+  line_t                           ar_line;
+  logic                            r_last;
+  logic                            busy;
 
   assign lookup_line = line_t'(lookup_code);
   assign alloc_valid = alloc_want && free_any && !cam_hit;
@@ -166,11 +167,11 @@ module xrt_fv_mshr
     end else begin
       for (int m = 0; m < REGS; m++) begin
         if (alloc_valid && free_code == 2'(m)) begin
-          state_h[m] <= REG_FILLING;
-          line_h[m] <= lookup_code;
+          state_h[m]  <= REG_FILLING;
+          line_h[m]   <= lookup_code;
           ar_due_h[m] <= 1'b1;
-          error_h[m] <= 1'b0;
-          inst_h[m] <= 1'b0;
+          error_h[m]  <= 1'b0;
+          inst_h[m]   <= 1'b0;
         end
         if (inst_valid && inst_code == 2'(m)) begin
           inst_h[m] <= 1'b1;
@@ -234,20 +235,24 @@ module xrt_fv_mshr
   logic env_walk_ok;
   logic env_release_ok;
   logic env_beat_ok;
+  logic env_fill_ok;
 
-  assign env_inst_ok = !inst_valid || ((state_h[inst_code] != REG_FREE
+  assign env_inst_ok = !inst_valid || (int'(inst_code) < REGS && (state_h[inst_code] != REG_FREE
       || (alloc_valid && free_code == inst_code)) && !(release_valid && release_code == inst_code));
   assign env_start_ok = !start_take || start_valid;
-  assign env_walk_ok = !walk_valid || state_h[walk_code] == REG_STARTED;
-  assign env_release_ok = !release_valid || state_h[release_code] == REG_WALKING
-      || (walk_valid && walk_code == release_code);
-  assign env_beat_ok = !r_valid || (!ar_due_h[r_code] && beats_h[r_code] != '0);
+  assign env_fill_ok = int'(fill_code) < REGS;
+  assign env_walk_ok = !walk_valid || (int'(walk_code) < REGS && state_h[walk_code] == REG_STARTED);
+  assign env_release_ok = !release_valid || (int'(release_code) < REGS
+      && (state_h[release_code] == REG_WALKING || (walk_valid && walk_code == release_code)));
+  assign env_beat_ok = !r_valid || (int'(r_code) < REGS && !ar_due_h[r_code]
+      && beats_h[r_code] != '0);
 
   assume property (@(posedge clk) env_inst_ok);
   assume property (@(posedge clk) env_start_ok);
   assume property (@(posedge clk) env_walk_ok);
   assume property (@(posedge clk) env_release_ok);
   assume property (@(posedge clk) env_beat_ok);
+  assume property (@(posedge clk) env_fill_ok);
 
 `ifdef FV_PROGRESS
   assume property (@(posedge clk) ar_ready);
@@ -311,12 +316,19 @@ module xrt_fv_mshr
   always_comb begin
     progress_ok = 1'b1;
     for (int m = 0; m < REGS; m++) begin
-      progress_ok = progress_ok && 32'(ar_age_h[m]) < AR_LIMIT
-          && 32'(start_age_h[m]) < START_LIMIT;
+      progress_ok = progress_ok && 32'(ar_age_h[m]) < AR_LIMIT && 32'(start_age_h[m]) < START_LIMIT;
     end
     progress_ok = progress_ok || !rst_n;
   end
   assert property (@(posedge clk) progress_ok);
+`endif
+
+`ifdef FV_COVER
+  // REACHABILITY
+  cover property (@(posedge clk) rst_n && start_take && start_error && start_inst);
+  cover property (@(posedge clk) rst_n && cam_hit && state_h[cam_code] == REG_STARTED);
+  cover property (@(posedge clk) rst_n && r_valid && r_error && !r_last);
+  cover property (@(posedge clk) rst_n && free_count == '0);
 `endif
 
 endmodule

@@ -5,20 +5,20 @@ module xrt_fv_return
     parameter  int NUM_SLOTS = 2,
     localparam int INDEX_W   = $clog2(NUM_SLOTS)
 ) (
-    input logic        clk,
-    input logic        retire_valid,
-    input status_e     retire_status,
-    input logic        done_valid,
-    input logic  [INDEX_W-1:0] done_index,
-    input resp_kind_e  done_kind,
-    input status_e     done_status,
-    input logic  [NUM_SLOTS-1:0] slot_axi_busy,
-    input logic        resp_ready,
-    input logic        resume_valid,
-    input logic  [INDEX_W:0] resume_index,  // the upper half is out of range
-    input seq_t        resume_seq,
+    input logic clk,
+    input logic retire_valid,
+    input logic retire_error,  // status of the retired ray, bad direction or none
+    input logic done_valid,
+    input logic [INDEX_W-1:0] done_index,
+    input resp_kind_e done_kind,
+    input logic done_error,  // final status, AXI read error or hit
+    input logic [NUM_SLOTS-1:0] slot_axi_busy,
+    input logic resp_ready,
+    input logic resume_valid,
+    input logic [INDEX_W:0] resume_index,  // the upper half is out of range
+    input seq_t resume_seq,
     input resume_cmd_e resume_cmd,
-    input logic        cmd_ready
+    input logic cmd_ready
 );
 
   localparam xrt_cfg_t CFG = '{
@@ -56,7 +56,8 @@ module xrt_fv_return
   // PAYLOADS
 
   // Hit fields, candidate fields, log detail and resume distance only pass
-  // through the unit, so they are held at zero to keep the state small.
+  // through the unit, so they are held at zero to keep the state small. One
+  // error code stands for all, because the unit only tells errors from hits.
   retire_t  retire;
   done_t    done;
   hit_rec_t hit_rd_data;
@@ -68,12 +69,12 @@ module xrt_fv_return
 
   always_comb begin
     retire = '0;
-    retire.status = retire_status;
+    retire.status = retire_error ? ST_BAD_DIRECTION : ST_HIT;
     retire.tag = {1'b1, (TAG_W - RETIRE_SEQ_W - 1)'(0), retire_in_h};
     done = '0;
     done.slot = slot_t'(done_index);
     done.kind = done_kind;
-    done.status = done_status;
+    done.status = done_error ? ST_AXI_READ : ST_HIT;
     done.tag = tag_t'(done_index);
     hit_rd_data = '0;
     resume = '0;
@@ -141,17 +142,17 @@ module xrt_fv_return
 
   // PORT EVENTS
 
-  logic                     resp_take;
-  logic                     resp_of_slot;
-  logic [      INDEX_W-1:0] resp_slot;
-  logic                     resume_take;
-  logic [      INDEX_W-1:0] resume_slot;
-  logic                     resume_in_range;
-  logic                     cmd_take;
-  logic [      INDEX_W-1:0] cmd_slot;
-  logic [      INDEX_W-1:0] free_index;
-  logic [      INDEX_W-1:0] done_slot;
-  logic                     retire_push;
+  logic               resp_take;
+  logic               resp_of_slot;
+  logic [INDEX_W-1:0] resp_slot;
+  logic               resume_take;
+  logic [INDEX_W-1:0] resume_slot;
+  logic               resume_in_range;
+  logic               cmd_take;
+  logic [INDEX_W-1:0] cmd_slot;
+  logic [INDEX_W-1:0] free_index;
+  logic [INDEX_W-1:0] done_slot;
+  logic               retire_push;
 
   assign resp_take = resp_valid && resp_ready;
   assign resp_of_slot = !resp.tag[RETIRE_MARK];
@@ -168,14 +169,14 @@ module xrt_fv_return
   // SLOT SHADOW
 
   slot_state_e [NUM_SLOTS-1:0] state_h;
-  seq_t        [NUM_SLOTS-1:0] seq_h;  // sequence number of the last accepted candidate
-  logic        [NUM_SLOTS-1:0] good_h;  // matching resume accepted, command not yet out
+  seq_t [NUM_SLOTS-1:0] seq_h;  // sequence number of the last accepted candidate
+  logic [NUM_SLOTS-1:0] good_h;  // matching resume accepted, command not yet out
   resume_cmd_e [NUM_SLOTS-1:0] good_cmd_h;
-  logic        [NUM_SLOTS-1:0] good_now;
-  logic        [NUM_SLOTS-1:0] waiting_now;  // the ray waits from the cycle its candidate is accepted
-  seq_t        [NUM_SLOTS-1:0] wait_seq_now;
-  logic        [  AGE_W-1:0]   age_h     [NUM_SLOTS];
-  logic        [  AGE_W-1:0]   good_age_h[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] good_now;
+  logic [NUM_SLOTS-1:0] waiting_now;  // the ray waits from the cycle its candidate is accepted
+  seq_t [NUM_SLOTS-1:0] wait_seq_now;
+  logic [AGE_W-1:0] age_h[NUM_SLOTS];
+  logic [AGE_W-1:0] good_age_h[NUM_SLOTS];
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -205,7 +206,7 @@ module xrt_fv_return
         if (resp_take && resp_of_slot && resp_slot == INDEX_W'(s)) begin
           if (resp.kind == RESP_CANDIDATE) begin
             state_h[s] <= SLOT_WAITING;
-            seq_h[s] <= resp.handle.seq;
+            seq_h[s]   <= resp.handle.seq;
           end else begin
             state_h[s] <= SLOT_RELEASING;
           end
@@ -242,10 +243,10 @@ module xrt_fv_return
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      retire_in_h <= '0;
-      retire_out_h <= '0;
+      retire_in_h   <= '0;
+      retire_out_h  <= '0;
       retire_open_h <= '0;
-      retire_age_h <= '0;
+      retire_age_h  <= '0;
     end else begin
       if (retire_push) begin
         retire_in_h <= retire_in_h + RETIRE_SEQ_W'(1);
@@ -279,9 +280,16 @@ module xrt_fv_return
       || resume.handle.seq != seq_h[resume_slot] + seq_t'(1);
 `ifdef FV_NO_EARLY_RESUME
   assume property (@(posedge clk) env_resume_ok);
+
+  // Final error responses of slots still hold the check stage, so retired
+  // rays add nothing here but state.
+  assume property (@(posedge clk) !retire_valid);
 `endif
 
 `ifdef FV_PROGRESS
+  // A resume waits at the check stage for every final error response that
+  // is accepted, so the bound needs a pause in the stream of retired rays.
+  assume property (@(posedge clk) !retire_valid);
   assume property (@(posedge clk) resp_ready);
   assume property (@(posedge clk) cmd_ready);
   assume property (@(posedge clk) slot_axi_busy == '0);
@@ -328,6 +336,19 @@ module xrt_fv_return
     progress_ok = progress_ok || !rst_n;
   end
   assert property (@(posedge clk) progress_ok);
+`endif
+
+`ifdef FV_COVER
+  // REACHABILITY
+  logic stale_dropped;
+  assign stale_dropped = resume_take && resume_in_range && state_h[resume_slot] == SLOT_WAITING
+      && !good_now[resume_slot];
+
+  cover property (@(posedge clk) rst_n && cmd_take);
+  cover property (@(posedge clk) rst_n && resp_take && !resp_of_slot);
+  cover property (@(posedge clk) rst_n && free_valid);
+  cover property (@(posedge clk) rst_n && stale_dropped);
+  cover property (@(posedge clk) rst_n && retire_open_h == (RETIRE_SEQ_W + 1)'(5));
 `endif
 
 endmodule

@@ -8,12 +8,12 @@ module xrt_fv_sched
     input logic               clk,
     input logic               push_valid,
     input logic [INDEX_W-1:0] push_index,
-    input logic [2:0] push_line,   // line number, the rest of the request is fixed
-    input logic       push_express,
-    input logic       push_first,
-    input logic       free_valid,
+    input logic [        2:0] push_line,     // line number, the rest of the request is fixed
+    input logic               push_express,
+    input logic               push_first,
+    input logic               free_valid,
     input logic [INDEX_W-1:0] free_index,
-    input logic       pick_ready
+    input logic               pick_ready
 );
 
   localparam xrt_cfg_t CFG = '{
@@ -41,9 +41,9 @@ module xrt_fv_sched
   localparam int CYCLE_LIMIT = PICK_LIMIT + 8;
 
   typedef enum logic [1:0] {
-    SLOT_FREE,    // no ray, a first push may come
-    SLOT_LIVE,    // ray between visits
-    SLOT_QUEUED   // pushed, not yet picked
+    SLOT_FREE,   // no ray, a first push may come
+    SLOT_LIVE,   // ray between visits
+    SLOT_QUEUED  // pushed, not yet picked
   } slot_state_e;
 
   // RESET
@@ -88,12 +88,12 @@ module xrt_fv_sched
 
   // SLOT SHADOW
 
-  logic                     pop;
-  logic [      INDEX_W-1:0] pick_index;
-  slot_state_e [NUM_SLOTS-1:0] state_h;
-  logic [NUM_SLOTS-1:0][2:0] line_h;
-  logic [      COUNT_W-1:0] picks_h [NUM_SLOTS];  // picks of other slots while queued
-  logic [      COUNT_W-1:0] cycles_h[NUM_SLOTS];
+  logic                             pop;
+  logic        [  INDEX_W-1:0]      pick_index;
+  slot_state_e [NUM_SLOTS-1:0]      state_h;
+  logic        [NUM_SLOTS-1:0][2:0] line_h;
+  logic        [  COUNT_W-1:0]      picks_h    [NUM_SLOTS];  // picks of other slots while queued
+  logic        [  COUNT_W-1:0]      cycles_h   [NUM_SLOTS];
 
   assign pop = pick_valid && pick_ready;
   assign pick_index = pick.slot[INDEX_W-1:0];
@@ -101,9 +101,9 @@ module xrt_fv_sched
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        state_h[s] <= SLOT_FREE;
-        line_h[s] <= '0;
-        picks_h[s] <= '0;
+        state_h[s]  <= SLOT_FREE;
+        line_h[s]   <= '0;
+        picks_h[s]  <= '0;
         cycles_h[s] <= '0;
       end
     end else begin
@@ -174,5 +174,15 @@ module xrt_fv_sched
     bound_ok = bound_ok || !rst_n;
   end
   assert property (@(posedge clk) bound_ok);
+
+`ifdef FV_COVER
+  // REACHABILITY
+  logic late_pick;
+  assign late_pick = pop && picks_h[pick_index] >= COUNT_W'(3);
+
+  cover property (@(posedge clk) rst_n && pop && push_valid && push_express);
+  cover property (@(posedge clk) rst_n && late_pick);
+  cover property (@(posedge clk) rst_n && free_valid);
+`endif
 
 endmodule
