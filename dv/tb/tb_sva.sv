@@ -60,7 +60,8 @@ module tb_sva
       axi_req.ar_valid |-> axi_req.ar.size == 3'd5 && axi_req.ar.burst == AXI_BURST_INCR &&
       axi_req.ar.cache == 4'b0011 && axi_req.ar.prot == 3'b000 &&
       (axi_req.ar.id == AXI_ID_FILL ? axi_req.ar.len == 8'd0 && axi_req.ar.addr[4:0] == 5'd0 :
-       axi_req.ar.id < 8'd128 && axi_req.ar.len == 8'd3 && axi_req.ar.addr[6:0] == 7'd0))
+       axi_req.ar.id < 8'd128 && (axi_req.ar.len == 8'd3 && axi_req.ar.addr[6:0] == 7'd0 ||
+       axi_req.ar.len == 8'd1 && axi_req.ar.addr[5:0] == 6'd0)))
   else $error("AR with wrong attributes");
 
   a_aw_attributes :
