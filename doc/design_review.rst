@@ -153,9 +153,10 @@ that covers it now. A row whose test has not landed says so.
        spare to the output, so the ray waits as long as the express run lasts
        (276 picks at 16 slots, past the age bound).
      - medium
-     - A front or bypass request goes to the output only when the spare
-       register is empty, so a read is passed by one direct request at most.
-     - test not landed
+     - A front or bypass request may pass the read in the spare register
+       once, and then waits a cycle while the read goes out.
+     - scheduler unit test, phase with an age read in the spare under a run
+       of express pushes (``spare pass``)
    * - The express order's pick rule read as "every 16th pick is a
        starvation turn to the first ready ray after the pointer": a front
        request picked direct passes the turn's read, and a turn with no ready
@@ -163,4 +164,15 @@ that covers it now. A row whose test has not landed says so.
      - low
      - The specification states the order of express rays and the two pick
        bounds, and the issue rule stays in the scheduler.
-     - test not landed
+     - scheduler unit test, push-order and pick-bound assertions
+   * - In a corrupted scene line L is reached as a node line and as an
+       instance record. A record register for (L, half 0) is pending when a
+       node walk installs L, and a record lookup of (L, half 0) at S1 then
+       hits the installing line and matches the record register. The data is
+       right (the tags win), but the check that a line is in one place fails.
+     - low
+     - The check covers whole-line lookups only, and the specification says
+       that a record lookup of a cached line is served from the cache even
+       while a read of that half is outstanding.
+     - fetch unit test ``record_merge`` (both halves and the whole line of one
+       line at once); protocol model ``xrt_fetch_pipe_records``

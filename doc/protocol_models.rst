@@ -1,33 +1,41 @@
 Protocol models
 ===============
 
-The miss, fill, replay and install rules of xrt_fetch and the spill and fill order of xrt_stack are checked as Murphi models with rumur. There are three models in dv/model: the node fetch at message level, the fetch pipeline cycle by cycle as xrt_fetch implements it, and the per-ray stack. Each one is sized at the smallest point where requests collide, and idle fields are undefined so that dead data neither multiplies states nor can be read unnoticed (rumur reports a read of an undefined value as an error). Rays, lines and line buffers are scalarsets where the model treats them alike, so rumur's symmetry reduction merges states that differ only by their names.
+The miss, fill, replay and install rules of xrt_fetch and the spill and fill order of xrt_stack are checked as Murphi models with rumur. There are three models in dv/model: the node fetch at message level, the fetch pipeline cycle by cycle as xrt_fetch implements it, and the per-ray stack. The fetch models include the record policy, under which an instance record is read as its own 64-byte half, served to its waiters from the line buffer and never installed. Each one is sized at the smallest point where requests collide, and idle fields are undefined so that dead data neither multiplies states nor can be read unnoticed (rumur reports a read of an undefined value as an error). Rays, lines and line buffers are scalarsets where the model treats them alike, so rumur's symmetry reduction merges states that differ only by their names.
 
-``make model`` generates, compiles (``cc -O2 -mcx16``) and runs every model in build/model with two checker threads (``MODEL_THREADS``). It fails when a model reports an error, when rumur is missing, or when a model runs past 300 s. It is not part of CI. The pipeline model runs at two sizes. xrt_fetch_pipe_regs3 is made from xrt_fetch_pipe.m by changing three constants, and the build fails if any of them is not found.
+``make model`` generates, compiles (``cc -O2 -mcx16``) and runs every model in build/model with two checker threads (``MODEL_THREADS``). It fails when a model reports an error, when rumur is missing, or when a model runs past 300 s. It is not part of CI. The fetch models also run at further sizes, each made in build/model from its model file by setting constants (model.mk lists them). The build fails if a constant is not found.
 
-Every model runs with ``--deadlock-detection stuck``, so a state with no enabled rule is an error. A finished system always has an enabled rule (invalidate, or the slot-free rule of the stack), so a stuck state means pending work that cannot move. Each model also has a rumur ``liveness`` property: from every reachable state a state in which every ray has completed must be reachable.
+Every model runs with ``--deadlock-detection stuck``, so a state with no enabled rule is an error. A finished system always has an enabled rule (invalidate, or the slot-free rule of the stack), so a stuck state means pending work that cannot move. Each model also has a rumur ``liveness`` property: from every reachable state a state in which every ray has completed must be reachable. xrt_fetch_pipe_records4 is the exception. Its liveness proof alone runs past the limit, so there the property is made trivially true and only safety and deadlock are checked.
 
 Results
 -------
 
-Run times are from one ``make model`` run with two threads on a shared host with a load average of about 15.
+Run times are from one ``make model`` run with two threads on a shared host with a load average of about 25. The whole run took 9 min 36 s.
 
-===================== ============================================= ========== =======
-model                 sizes                                         states     time
-===================== ============================================= ========== =======
-xrt_fetch_msg         3 rays, 2 lookups each, 3 lines, 1 or 2 ways, 89,257     7 s
-                      2 miss registers, 2-beat bursts,
-                      2 line buffers
-xrt_fetch_pipe        3 rays, 2 lookups each, 2 lines, 1 or 2 ways, 124,516    33 s
-                      2 miss registers, 2-beat bursts, steal
-                      after 4
-xrt_fetch_pipe_regs3  as xrt_fetch_pipe with 3 miss registers,      12,210     5 s
-                      3 lines and 1 lookup per ray
-xrt_stack             one ray, ring of 4 in halves of 2, depth 10,  3,308,603  67 s
-                      3 spill writes outstanding
-===================== ============================================= ========== =======
+======================== ========================================== ========== =======
+model                    sizes                                      states     time
+======================== ========================================== ========== =======
+xrt_fetch_msg            3 rays, 2 lookups each, 3 lines, 1 or 2    89,257     9 s
+                         ways, 2 miss registers, 2-beat bursts,
+                         2 line buffers, whole lines only
+xrt_fetch_msg_records    as xrt_fetch_msg with 2 lines, 1 lookup    62,046     4 s
+                         per ray, whole lines and record halves
+xrt_fetch_pipe           3 rays, 2 lookups each, 2 lines, 1 or 2    124,516    63 s
+                         ways, 2 miss registers, 2-beat bursts,
+                         steal after 4, whole lines only
+xrt_fetch_pipe_regs3     as xrt_fetch_pipe with 3 miss registers,   12,210     11 s
+                         3 lines and 1 lookup per ray
+xrt_fetch_pipe_records   as xrt_fetch_pipe with 3 miss registers,   257,450    156 s
+                         1 lookup per ray, whole lines and record
+                         halves
+xrt_fetch_pipe_records4  4 rays, 1 lookup each, 2 lines, 3 miss     334,569    141 s
+                         registers, record halves only, no
+                         liveness
+xrt_stack                one ray, ring of 4 in halves of 2, depth   3,308,603  80 s
+                         10, 3 spill writes outstanding
+======================== ========================================== ========== =======
 
-All four runs pass. Each model was also checked against mutants of its own rules (below), and every mutant fails, so the checks can fail.
+All seven runs pass. Each model was also checked against mutants of its own rules (below), and every mutant fails, so the checks can fail.
 
 Message model
 -------------
@@ -36,10 +44,12 @@ xrt_fetch_msg.m has one rule per message. A ray picks a line and looks it up. Th
 
 Data is modelled as the line number. Every beat carries the line of the burst that returned it, and a ray checks both beats against the line it asked for.
 
+A ray can also ask for one half of a line as an instance record (constant RECORDS). Miss registers are then keyed by line, record flag and half, so a line can have a whole-line register and one register for each half at once. A record register's burst is one beat into its own column of the row, and the other column keeps whatever it held. Every delivery of a record register is handed the line buffer, nothing is installed, and the ray checks only its own half. A record lookup that finds its line in the tags is served from there.
+
 It checks:
 
 - a ray gets only the data of its line and is delivered exactly once;
-- a line is installed in one way at most, one register at most takes waiters for a line, and a line is never both installed and pending;
+- a line is installed in one way at most, one register at most takes waiters for a key, and a line is never both installed and pending as a whole line;
 - a register is never allocated while beats of its previous burst are due;
 - a line buffer is held by exactly one loaded register, and a walk never starts unloaded;
 - waiter lists, waiting rays and the overflow list agree;
@@ -54,16 +64,17 @@ xrt_fetch_pipe.m has one rule per clock edge and follows xrt_fetch, xrt_fetch_ms
 
 - S1 compares the tags, with the S2 install of the same cycle taken into account, and the CAM of registers that are not yet walking. A hit on the victim way is a miss, and a lookup of the installing line hits the new way. A hit goes to S2. A miss goes to the append stage, which allocates the lowest free register and its AR, or parks the ray on the overflow list.
 - The append stage is never held, and its waiter lands on the list at the next edge. An append to the register being walked is forwarded into the last-waiter check.
-- The walk offers its head waiter to S2, which takes it whenever S1 sends no hit there. The offer goes ahead of S1 and holds it after four unstalled cycles without a slot, and when S1 holds a lookup of the line whose first delivery is offered.
+- The walk offers its head waiter to S2, which takes it whenever S1 sends no hit there. The offer goes ahead of S1 after four unstalled cycles without a slot, and when S1 holds a lookup of the line whose first delivery is offered. It then holds a hit at S1 and the lookup of that line, and lets any other miss go to the append stage.
 - The first delivery marks the register walking, installs the line from its line buffer when S2 goes, and reads the same buffer again at S3 in the next cycle. Later deliveries read the way it installed. An error walk ends every waiter with AXI_READ and installs nothing.
 - A complete register is taken as the walk when there is none, or as the pending walk once the walk's own row has been read in full. The pending walk reads its row into the other line buffer and becomes the walk at the edge where the walk's last delivery is selected. Each column of a row is read in a cycle in which no R beat writes that column, and lands in the line buffer at the next edge. No register is taken while S2 holds a first delivery that is refused.
 - A refused S2 holds S1, S2, the pick and the walk. R beats, the append stage, row reads, landings and the S3 hand-off go on.
+- With records (constant RECORDS), the CAM is keyed as in the message model, a record burst is one beat into the record's column, every delivery of a record walk goes to S3 with its line buffer and installs nothing, and no register is taken while S2 holds a refused delivery that reads a line buffer (a first delivery or a record delivery). A miss goes to the append stage beside an urgent delivery, unless it asks for the line whose first delivery is offered.
 
-It checks the same data, ownership and completion properties as the message model. Data reaches a ray from the data RAM, the installed way or the line buffer, so a buffer that is overwritten or read before it lands is caught. It also checks that the lookup at S1 never finds its line both in the tags and in a miss register, that no append reaches a free register or a register after its first delivery, that every ray in the pipe is in exactly one stage, that the walk and the pending walk are exactly the registers taken for replay, and that no register is freed with beats due.
+It checks the same data, ownership and completion properties as the message model. Data reaches a ray from the data RAM, the installed way or the line buffer, so a buffer that is overwritten or read before it lands is caught. It also checks that a whole-line lookup at S1 never finds its line both in the tags and in a miss register, that no append reaches a free register or a register after its first delivery, that every ray in the pipe is in exactly one stage, that the walk and the pending walk are exactly the registers taken for replay, and that no register is freed with beats due.
 
-The walk, the pending walk and a third complete register meet on the two line buffers only with three miss registers, so the model also runs with three registers, three lines and one lookup per ray (xrt_fetch_pipe_regs3). The base size has two registers, two lines and two lookups per ray.
+The walk, the pending walk and a third complete register meet on the two line buffers only with three miss registers, so the model also runs with three registers and one lookup per ray (xrt_fetch_pipe_regs3 with whole lines, xrt_fetch_pipe_records with whole lines and records). A record walk's later delivery held at S2 while a third register is taken needs four rays (two waiters on the record walk, one on each other register), which is xrt_fetch_pipe_records4. It looks up records only, so the tags stay empty and one way suffices. The base size has two registers, two lines and two lookups per ray, with whole lines only.
 
-It leaves out the window check, the ray record read, the pipe credits (a refusal is any cycle with S2 full), the instance-leaf priority, the round-robin start pointer (the start is free among complete registers), the AR queue, and the R stage register in front of the table (a beat of the model is a beat at that stage). The base size has 2 lines, so the 2-way geometry never evicts, and at the three-register size no lookup follows an eviction.
+It leaves out the window check, the ray record read, the S4 stage (a register after S3 that reads nothing the protocol owns), the pipe credits (a refusal is any cycle with S2 full), the instance-leaf priority, the round-robin start pointer (the start is free among complete registers), the AR queue, and the R stage register in front of the table (a beat of the model is a beat at that stage). The base size has 2 lines, so the 2-way geometry never evicts, and at the three-register size no lookup follows an eviction.
 
 Stack model
 -----------
@@ -94,7 +105,7 @@ Fetch:
 3. A register stops matching in the CAM from the edge at which its first delivery is selected. A lookup at S1 of the line whose first delivery is offered in that cycle holds S1 for one cycle, because its append would land after the walk has passed the list. This holds for an error walk too.
 4. An append to the walk lands before the walk checks for its last waiter. A register whose last delivery meets an append stays busy, and the appended ray is delivered next.
 5. A replay takes the S2 slot whenever S1 sends no hit there (S1 empty or holding a miss).
-6. The replay wait counts unstalled cycles only and restarts at every delivery. At four the delivery goes ahead of S1, which is held.
+6. The replay wait counts unstalled cycles only and restarts at every delivery. At four the delivery goes ahead of S1. A hit at S1 is then held, and a miss goes to the append stage in the same cycle.
 7. A refused S2 holds S1, S2, the pick and the walk. R beats, the append stage, row reads, landings and the S3 hand-off are not held.
 8. The victim is way 0 for one way. For two ways it is the first invalid way, else the pseudo-LRU way. The pseudo-LRU bit is updated on every S1 hit and every install, the hit last.
 9. Released rays go ahead of picks while a register is free. A release that would race the lookup at S1 for the last free register waits a cycle.
@@ -102,6 +113,10 @@ Fetch:
 11. A complete register is taken as the walk when no walk or pending walk exists, or as the pending walk when the walk's own row has been read in full. Its row goes into the line buffer that the walk does not use.
 12. No register is taken while S2 holds a first delivery that is refused, because that delivery still writes the data RAM from its line buffer, and S3 reads the buffer once more in the next cycle. A row read lands at the edge after the read, which is never before the first delivery of the walk before has left S3.
 13. Later deliveries of a walk read the way its first delivery installed. No other install can reach that way before the walk's last delivery has left S2.
+14. A record register is keyed by line and half, a whole-line register by line. A line can have a whole-line register and a register for each half at once.
+15. A record lookup looks up the tags first. When the line is cached as a whole line it is served from the cache, even while a record register for the same half still takes waiters. Only a whole-line lookup may never see its line in both places.
+16. A record burst fills only its own columns of the row. The row read copies the whole row, and nothing reads the other half.
+17. Every delivery of a record walk reads its line buffer at S3 and installs nothing. Rule 12 then covers every refused delivery that reads a line buffer, not only first deliveries.
 
 Stack:
 
@@ -149,6 +164,18 @@ Fetch, row read right behind a first delivery (pipeline model with three registe
 - Initial state: as above, without the stall.
 - K's only delivery goes through S2 in the cycle after it is selected. M is taken as the pending walk in that cycle, and its row is read into K's buffer.
 - Expected: the row of M lands at the edge after K's delivery has left S3, so K's ray gets K's data. A buffer written in the cycle of the read gives K's ray the bytes of M.
+
+Fetch, record half pending while its line is installed (pipeline model with records, rule 15):
+
+- Initial state: cache and miss registers empty. Line L is reached both as a node line and as an instance record (a corrupted scene).
+- Ray A looks up L as a node line and allocates register 0. Ray B looks up the record in half 0 of L and allocates record register 1. Register 0 completes and its first delivery is offered while ray C, asking for the same record, is at S1 and is held.
+- Expected: in the next cycle C hits L through the install and reads its half from the cache. Register 1 keeps B and delivers the record from its own read. No check fails. A check that a line is never both cached and pending, applied to record lookups, fails here.
+
+Fetch, record delivery held while a third register is taken (pipeline model, four rays, records only, rule 17):
+
+- Initial state: record registers 0, 1 and 2 for three different records, register 0 with two waiters and the others with one each.
+- Register 0's walk delivers its first waiter. Register 1 becomes the pending walk with its row read. Register 0's second and last delivery is selected, register 1 becomes the walk, and S2 is then refused for a cycle with that delivery in it while register 2 completes.
+- Expected: register 2 is not taken until the delivery has left S2, and the second waiter gets its own record. Holding the start only for first deliveries lets register 2's row land in register 0's buffer, and the second waiter gets another record.
 
 Fetch, hit on the victim way (pipeline model, review finding 1):
 
@@ -219,6 +246,9 @@ xrt_fetch_pipe pending walk before the walk's row is read        read of an unde
 xrt_fetch_pipe one line buffer for the walk and the pending walk read of an undefined line buffer (three registers)
 xrt_fetch_pipe no start hold while a first delivery is refused   ray gets data of another line (three registers)
 xrt_fetch_pipe row read lands in the cycle of the read           ray gets data of another line (three registers)
+xrt_fetch_pipe CAM key without the half                          read of a record half never written (records)
+xrt_fetch_pipe start held only for a refused first delivery      ray gets data of another line (records, four rays)
+xrt_fetch_pipe both-places check on record lookups too           line seen both in the tags and in a register (records)
 xrt_stack      background refill ignores B responses             read of undefined continuation at BLAS exit
 xrt_stack      BLAS blocks use their TLAS halves                 BLAS traffic spilled the TLAS top half
 xrt_stack      no drop of a claimed refill                       fill landed on live entries

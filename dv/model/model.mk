@@ -2,7 +2,8 @@
 
 MODEL_DIR    := dv/model
 MODEL_BUILD  := build/model
-MODELS       := xrt_fetch_msg xrt_fetch_pipe xrt_fetch_pipe_regs3 xrt_stack
+MODELS       := xrt_fetch_msg xrt_fetch_msg_records xrt_fetch_pipe xrt_fetch_pipe_regs3 \
+                xrt_fetch_pipe_records xrt_fetch_pipe_records4 xrt_stack
 MODEL_LIMIT  := 300
 
 RUMUR        ?= rumur
@@ -33,24 +34,34 @@ model-run: $(MODEL_BINS)
 	done; \
 	exit $$status
 
-# The pipeline model again with three miss registers and one lookup per ray,
-# the smallest size at which a walk, a pending walk and a third complete
-# register meet on the two line buffers.
-PIPE_REGS3 := -e 's/^  REGS: 2;/  REGS: 3;/' -e 's/^  LINES: 2;/  LINES: 3;/' \
-              -e 's/^  LOOKUPS: 2;/  LOOKUPS: 1;/'
-
-$(MODEL_BUILD)/xrt_fetch_pipe_regs3.m: $(MODEL_DIR)/xrt_fetch_pipe.m
-	@mkdir -p $(MODEL_BUILD)
-	sed $(PIPE_REGS3) $< > $@
-	@test $$(grep -c -E '^  (REGS|LINES): 3;|^  LOOKUPS: 1;' $@) -eq 3 || { echo "$@: constants not found"; rm -f $@; exit 1; }
-
-$(MODEL_BUILD)/xrt_fetch_pipe_regs3.c: $(MODEL_BUILD)/xrt_fetch_pipe_regs3.m
-	@command -v $(RUMUR) > /dev/null || { echo "rumur not found (apt package rumur)"; exit 1; }
-	$(RUMUR) --quiet $(RUMUR_FLAGS) --output $@ $<
-
 $(MODEL_BUILD)/%.c: $(MODEL_DIR)/%.m
 	@command -v $(RUMUR) > /dev/null || { echo "rumur not found (apt package rumur)"; exit 1; }
 	@mkdir -p $(MODEL_BUILD)
+	$(RUMUR) --quiet $(RUMUR_FLAGS) --output $@ $<
+
+# Further sizes of a model are made from its file by setting constants. The
+# build fails if a constant is not found.
+define derived_model
+$(MODEL_BUILD)/$(1).m: $(MODEL_DIR)/$(2).m
+	@mkdir -p $(MODEL_BUILD)
+	cp $$< $$@.tmp
+	@for setting in $(3); do \
+	  name=$$$${setting%=*}; value=$$$${setting#*=}; \
+	  sed -i "s/^  $$$$name: [0-9]*;/  $$$$name: $$$$value;/" $$@.tmp; \
+	  grep -q "^  $$$$name: $$$$value;" $$@.tmp \
+	    || { echo "$$@: constant $$$$name not set"; rm -f $$@.tmp; exit 1; }; \
+	done
+	mv $$@.tmp $$@
+endef
+
+$(eval $(call derived_model,xrt_fetch_msg_records,xrt_fetch_msg,LINES=2 LOOKUPS=1 RECORDS=1))
+$(eval $(call derived_model,xrt_fetch_pipe_regs3,xrt_fetch_pipe,REGS=3 LINES=3 LOOKUPS=1))
+$(eval $(call derived_model,xrt_fetch_pipe_records,xrt_fetch_pipe,REGS=3 LOOKUPS=1 RECORDS=1))
+$(eval $(call derived_model,xrt_fetch_pipe_records4,xrt_fetch_pipe,RAYS=4 REGS=3 LOOKUPS=1 COMPLETION=0 \
+  RECORDS=1 WHOLES=0 MAX_WAYS=1))
+
+$(MODEL_BUILD)/%.c: $(MODEL_BUILD)/%.m
+	@command -v $(RUMUR) > /dev/null || { echo "rumur not found (apt package rumur)"; exit 1; }
 	$(RUMUR) --quiet $(RUMUR_FLAGS) --output $@ $<
 
 $(MODEL_BINS): $(MODEL_BUILD)/%: $(MODEL_BUILD)/%.c

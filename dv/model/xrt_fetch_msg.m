@@ -6,6 +6,7 @@ const
   LOOKUPS: 2;                     -- lookups per ray before it retires
   MAX_WAYS: 2;
   BUFFERS: 2;                     -- replay line buffers
+  RECORDS: 0;                     -- 1: rays also look up instance records as one half
 
 type
   ray_t: scalarset(RAYS);
@@ -29,12 +30,16 @@ type
     line: line_t;
     left: 0..LOOKUPS;
     reg: reg_t;
-    buffer: buffer_t;             -- first delivery still reading its line buffer
+    buffer: buffer_t;             -- delivery still reading its line buffer
+    is_record: boolean;           -- asks for one half of the line, as an instance record
+    half: beat_t;
   end;
 
   miss_rec: record
     state: reg_state_t;
     line: line_t;
+    is_record: boolean;           -- reads one half and never installs
+    half: beat_t;
     beats: 0..BEATS;
     faulted: boolean;
     row: row_t;                   -- fill buffer row
@@ -74,6 +79,18 @@ begin
   return miss[m].state = REG_FETCH | miss[m].state = REG_QUEUED;
 end;
 
+-- A record register is keyed by line and half, a whole-line register by line.
+function same_key(m: reg_t; r: ray_t): boolean;
+begin
+  if miss[m].line != ray[r].line | miss[m].is_record != ray[r].is_record then
+    return false;
+  end;
+  if miss[m].is_record then
+    return miss[m].half = ray[r].half;
+  end;
+  return true;
+end;
+
 function tag_match(w: way_t; l: line_t): boolean;
 begin
   return w < ways & !isundefined(tag[w]) & tag[w] = l;
@@ -99,8 +116,16 @@ end;
 procedure deliver(r: ray_t; row: row_t);
 begin
   for b: beat_t do
-    assert row[b] = ray[r].line "ray got data of another line";
+    if ray[r].is_record then
+      if ray[r].half = b then
+        assert row[b] = ray[r].line "ray got data of another line";
+      end;
+    else
+      assert row[b] = ray[r].line "ray got data of another line";
+    end;
   end;
+  undefine ray[r].is_record;
+  undefine ray[r].half;
   finish_lookup(r);
 end;
 
@@ -115,6 +140,8 @@ procedure free_register(m: reg_t);
 begin
   miss[m].state := REG_FREE;
   undefine miss[m].line;
+  undefine miss[m].is_record;
+  undefine miss[m].half;
   undefine miss[m].beats;
   undefine miss[m].faulted;
   undefine miss[m].row;
@@ -155,11 +182,13 @@ begin
   end;
 
   for m: reg_t do
-    if !done & taking_waiters(m) & miss[m].line = l then
-      miss[m].waiter[r] := true;
-      ray[r].state := RAY_WAITING;
-      ray[r].reg := m;
-      done := true;
+    if !done & taking_waiters(m) then
+      if same_key(m, r) then
+        miss[m].waiter[r] := true;
+        ray[r].state := RAY_WAITING;
+        ray[r].reg := m;
+        done := true;
+      end;
     end;
   end;
 
@@ -168,6 +197,12 @@ begin
       assert !burst[m].active "register reused while beats of its old burst are due";
       miss[m].state := REG_FETCH;
       miss[m].line := l;
+      miss[m].is_record := ray[r].is_record;
+      if ray[r].is_record then
+        miss[m].half := ray[r].half;
+      else
+        undefine miss[m].half;
+      end;
       miss[m].beats := 0;
       miss[m].faulted := false;
       miss[m].waiter[r] := true;
@@ -189,12 +224,16 @@ end;
 
 -- RAYS
 
-ruleset r: ray_t; l: line_t do
+ruleset r: ray_t; l: line_t; part: 0..BEATS do
   rule "issue lookup"
-    ray[r].state = RAY_IDLE & ray[r].left > 0
+    ray[r].state = RAY_IDLE & ray[r].left > 0 & (part = BEATS | RECORDS = 1)
   ==>
   begin
     ray[r].line := l;
+    ray[r].is_record := part != BEATS;
+    if part != BEATS then
+      ray[r].half := part;
+    end;
     ray[r].left := ray[r].left - 1;
     lookup(r);
   end;
@@ -237,18 +276,21 @@ ruleset m: reg_t; bad: boolean do
     if miss[m].state != REG_FETCH | miss[m].line != burst[m].line then
       error "R beat for a register that does not expect it";
     end;
-    miss[m].row[burst[m].sent] := burst[m].line;
+    if miss[m].is_record then
+      miss[m].row[miss[m].half] := burst[m].line;
+    else
+      miss[m].row[burst[m].sent] := burst[m].line;
+    end;
     miss[m].beats := miss[m].beats + 1;
     if bad then
       miss[m].faulted := true;
     end;
     burst[m].sent := burst[m].sent + 1;
 
-    if burst[m].sent = BEATS then
+    if burst[m].sent = BEATS | miss[m].is_record then
       burst[m].active := false;
       undefine burst[m].line;
       undefine burst[m].sent;
-      assert miss[m].beats = BEATS "RLAST before every beat arrived";
       miss[m].state := REG_QUEUED;
     end;
   end;
@@ -257,9 +299,10 @@ end;
 -- REPLAY
 -- A complete register has its fill-buffer row read into a free line buffer
 -- before its walk starts, so the next walk can be loaded while one delivers.
--- One register walks at a time. The first delivery installs the line and
--- hands the buffer to the pipes later, later deliveries read the installed
--- way, and an error walk ends every waiter.
+-- One register walks at a time. The first delivery of a whole line installs
+-- it and hands the buffer to the pipes later, later deliveries read the
+-- installed way, and an error walk ends every waiter. Every delivery of a
+-- record register is handed the line buffer, and nothing is installed.
 
 ruleset m: reg_t; b: buffer_t do
   rule "line buffer load"
@@ -297,9 +340,9 @@ ruleset m: reg_t; r: ray_t do
     end;
     first := miss[m].state = REG_QUEUED;
 
-    -- Install at the first delivery only
+    -- Install at the first delivery of a whole line only
     if first then
-      if !miss[m].faulted then
+      if !miss[m].faulted & !miss[m].is_record then
         for w: way_t do
           assert !tag_match(w, miss[m].line) "line installed twice";
         end;
@@ -326,7 +369,9 @@ ruleset m: reg_t; r: ray_t do
       undefine ray[r].line;
       undefine ray[r].reg;
       undefine ray[r].left;
-    elsif first then
+      undefine ray[r].is_record;
+      undefine ray[r].half;
+    elsif first | miss[m].is_record then
       ray[r].state := RAY_HANDOFF;
       ray[r].buffer := miss[m].buffer;
       undefine ray[r].reg;
@@ -341,7 +386,7 @@ ruleset m: reg_t; r: ray_t do
 end;
 
 ruleset r: ray_t do
-  rule "first delivery hand-off"
+  rule "line buffer hand-off"
     ray[r].state = RAY_HANDOFF
   ==>
   begin
@@ -401,14 +446,16 @@ invariant "a line is installed in one way at most"
     a < b -> !(a < ways & b < ways & !isundefined(tag[a]) & !isundefined(tag[b]) & tag[a] = tag[b])
   endforall endforall;
 
-invariant "one register takes waiters for a line"
+invariant "one register takes waiters for a key"
   forall a: reg_t do forall b: reg_t do
-    a < b & taking_waiters(a) & taking_waiters(b) -> miss[a].line != miss[b].line
+    a < b & taking_waiters(a) & taking_waiters(b) & miss[a].line = miss[b].line ->
+      (miss[a].is_record != miss[b].is_record |
+       (miss[a].is_record & miss[b].is_record & miss[a].half != miss[b].half))
   endforall endforall;
 
-invariant "a line is installed or pending, never both"
+invariant "a line is installed or pending as a whole line, never both"
   forall m: reg_t do forall w: way_t do
-    taking_waiters(m) -> !tag_match(w, miss[m].line)
+    (taking_waiters(m) & !miss[m].is_record) -> !tag_match(w, miss[m].line)
   endforall endforall;
 
 invariant "a waiting ray is on the list of a busy register"

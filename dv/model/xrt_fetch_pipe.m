@@ -6,6 +6,9 @@ const
   LOOKUPS: 2;
   MAX_WAYS: 2;
   STEAL_WAIT: 4;                  -- unstalled cycles a delivery waits before it holds S1
+  RECORDS: 0;                     -- 1: rays also look up instance records as one half
+  WHOLES: 1;                      -- 0: rays look up records only
+  COMPLETION: 1;                  -- 0: the completion property holds trivially
 
 type
   ray_t: scalarset(RAYS);
@@ -18,6 +21,7 @@ type
   buffer_t: 0..1;
   count_t: 0..RAYS;
   position_t: 0..RAYS-1;
+  part_t: 0..BEATS;               -- BEATS: the whole line, else the half of a record
 
   row_t: array [beat_t] of line_t;
   column_mask_t: array [beat_t] of boolean;
@@ -32,12 +36,16 @@ type
   ray_rec: record
     state: ray_state_t;
     line: line_t;
+    is_record: boolean;           -- one half of the line, as an instance record
+    half: beat_t;
     left: 0..LOOKUPS;
   end;
 
   miss_rec: record
     state: reg_state_t;
     line: line_t;
+    is_record: boolean;           -- reads one half, delivers from the line buffer, never installs
+    half: beat_t;
     faulted: boolean;
     row: row_t;                   -- fill buffer row
     waiters: array [position_t] of ray_t;   -- head first
@@ -69,11 +77,12 @@ type
     line: line_t;
     way: way_t;                   -- hit way
     first: boolean;
+    bypass: boolean;              -- record delivery, served from the line buffer
     failed: boolean;
     buffer: buffer_t;
   end;
 
-  s3_rec: record                  -- first deliveries read their line buffer here
+  s3_rec: record                  -- deliveries from a line buffer read it here
     valid: boolean;
     ray: ray_t;
     buffer: buffer_t;
@@ -84,6 +93,7 @@ type
     reg: reg_t;
     line: line_t;
     first: boolean;
+    bypass: boolean;
     failed: boolean;
     wait: 0..STEAL_WAIT;
   end;
@@ -128,10 +138,27 @@ begin
   return w < ways & !isundefined(tag[w]) & tag[w] = l;
 end;
 
-function cam_match(m: reg_t; l: line_t): boolean;
+-- A record register is keyed by line and half, a whole-line register by line.
+function cam_match(m: reg_t; r: ray_t): boolean;
 begin
-  return (miss[m].state = REG_FETCH | miss[m].state = REG_QUEUED | miss[m].state = REG_TAKEN) &
-         miss[m].line = l;
+  if !(miss[m].state = REG_FETCH | miss[m].state = REG_QUEUED | miss[m].state = REG_TAKEN) then
+    return false;
+  end;
+  if miss[m].line != ray[r].line | miss[m].is_record != ray[r].is_record then
+    return false;
+  end;
+  if miss[m].is_record then
+    return miss[m].half = ray[r].half;
+  end;
+  return true;
+end;
+
+function beat_column(m: reg_t): beat_t;
+begin
+  if miss[m].is_record then
+    return miss[m].half;
+  end;
+  return burst[m].sent;
 end;
 
 function all_issued(): boolean;
@@ -151,6 +178,8 @@ begin
   miss[m].state := REG_FREE;
   undefine miss[m].line;
   undefine miss[m].faulted;
+  undefine miss[m].is_record;
+  undefine miss[m].half;
   undefine miss[m].row;
   undefine miss[m].waiters;
   miss[m].count := 0;
@@ -160,8 +189,16 @@ procedure complete(r: ray_t; row: row_t);
 begin
   assert ray[r].state = RAY_PIPE "completion of a ray that is not in the pipe";
   for b: beat_t do
-    assert row[b] = ray[r].line "ray got data of another line";
+    if ray[r].is_record then
+      if ray[r].half = b then
+        assert row[b] = ray[r].line "ray got data of another line";
+      end;
+    else
+      assert row[b] = ray[r].line "ray got data of another line";
+    end;
   end;
+  undefine ray[r].is_record;
+  undefine ray[r].half;
   if ray[r].left > 0 then
     ray[r].state := RAY_IDLE;
   else
@@ -175,6 +212,8 @@ begin
   assert ray[r].state = RAY_PIPE "failure of a ray that is not in the pipe";
   ray[r].state := RAY_FAILED;
   undefine ray[r].line;
+  undefine ray[r].is_record;
+  undefine ray[r].half;
   undefine ray[r].left;
 end;
 
@@ -184,8 +223,8 @@ end;
 -- is refused (no pipe credit or an error hand-off held at S3), and which
 -- complete register the replay start takes when several are queued.
 
-procedure clock(take: boolean; var pick: ray_t; var l: line_t; beat: beat_choice_t; bad: boolean;
-                stall: boolean; choice: reg_t);
+procedure clock(take: boolean; var pick: ray_t; var l: line_t; part: part_t;
+                beat: beat_choice_t; bad: boolean; stall: boolean; choice: reg_t);
 var
   s2_go: boolean;
   advance: boolean;
@@ -223,7 +262,7 @@ var
   read: column_mask_t;
   read_buffer: buffer_t;
   read_value: row_t;
-  beat_column: beat_t;
+  column: beat_t;
   next_s1: s1_rec;
   next_append: append_rec;
   next_s2: s2_rec;
@@ -237,7 +276,7 @@ begin
 
   s2_go := s2.kind != S2_NONE & !stall;
   advance := s2.kind = S2_NONE | s2_go;
-  install := s2_go & s2.kind = S2_REPLAY & s2.first & !s2.failed;
+  install := s2_go & s2.kind = S2_REPLAY & s2.first & !s2.bypass & !s2.failed;
   if ways = 1 then
     victim := 0;
   elsif isundefined(tag[0]) then
@@ -249,7 +288,7 @@ begin
   end;
 
   start_valid := exists m: reg_t do miss[m].state = REG_QUEUED endexists;
-  data_busy := s2.kind = S2_REPLAY & s2.first & !s2.failed & !s2_go;
+  data_busy := s2.kind = S2_REPLAY & (s2.first | s2.bypass) & !s2.failed & !s2_go;
   start_walk := !walk.valid & !pending.valid & start_valid & !data_busy;
   start_pending := walk.valid & !pending.valid & start_valid & !data_busy;
   if start_pending & walk.first then
@@ -299,17 +338,23 @@ begin
       end;
     end;
     for m: reg_t do
-      if cam_match(m, s1.line) then
+      if cam_match(m, s1.ray) then
         assert !cam_hit "two miss registers match one line";
         cam_hit := true;
         cam_reg := m;
       end;
     end;
-    assert !(hit & cam_hit) "line seen both in the tags and in a miss register";
+    -- A record half can be pending while its line is installed as a whole
+    -- line. The tags win, so only a whole-line lookup must not see both.
+    if !ray[s1.ray].is_record then
+      assert !(hit & cam_hit) "line seen both in the tags and in a miss register";
+    end;
   end;
   s1_to_s2 := s1.valid & hit;
 
-  s1_fire := advance & s1.valid & !urgent;
+  -- A miss needs no S2 slot and goes to the append stage beside an urgent
+  -- delivery, unless it asks for the line whose first delivery is offered.
+  s1_fire := advance & s1.valid & !(urgent & (s1_to_s2 | same_line));
   deliver_take := advance & deliver_valid & (urgent | !s1_to_s2);
   s1_load := advance & (!s1.valid | !urgent);
 
@@ -366,20 +411,26 @@ begin
       want[c] := false;
     end;
   end;
-  undefine beat_column;
+  undefine column;
   if beat != REGS then
-    beat_column := burst[beat].sent;
+    column := beat_column(beat);
   end;
   undefine read_value;
   for c: beat_t do
     read[c] := want[c];
     if beat != REGS then
-      if beat_column = c then
+      if column = c then
         read[c] := false;
       end;
     end;
+    -- A half read leaves the other column as it was, possibly never
+    -- written. It is copied as undefined, so only a read of it is an error.
     if read[c] then
-      read_value[c] := miss[fill_row].row[c];
+      if isundefined(miss[fill_row].row[c]) then
+        undefine read_value[c];
+      else
+        read_value[c] := miss[fill_row].row[c];
+      end;
     end;
   end;
   if start_take | pending.valid then
@@ -402,6 +453,10 @@ begin
       complete(s2.ray, data[s2.way]);
     elsif s2.failed then
       fail(s2.ray);
+    elsif s2.bypass then
+      next_s3.valid := true;
+      next_s3.ray := s2.ray;
+      next_s3.buffer := s2.buffer;
     elsif s2.first then
       tag[victim] := s2.line;
       data[victim] := line_buffer[s2.buffer];
@@ -446,6 +501,7 @@ begin
     undefine next_s2.line;
     undefine next_s2.way;
     undefine next_s2.first;
+    undefine next_s2.bypass;
     undefine next_s2.failed;
     undefine next_s2.buffer;
   end;
@@ -457,11 +513,12 @@ begin
     next_s2.ray := head;
     next_s2.line := walk.line;
     next_s2.first := walk.first;
+    next_s2.bypass := walk.bypass;
     next_s2.failed := walk.failed;
-    if walk.failed then
-      undefine next_s2.buffer;
-    else
+    if !walk.failed & (walk.first | walk.bypass) then
       next_s2.buffer := walk_buffer;
+    else
+      undefine next_s2.buffer;
     end;
     for i: position_t do
       if i + 1 < miss[walk.reg].count then
@@ -491,6 +548,7 @@ begin
       next_s2.line := s1.line;
       next_s2.way := hit_way;
       undefine next_s2.first;
+      undefine next_s2.bypass;
       undefine next_s2.failed;
       undefine next_s2.buffer;
     else
@@ -506,6 +564,12 @@ begin
         miss[new_reg].line := s1.line;
         miss[new_reg].faulted := false;
         undefine miss[new_reg].row;
+        miss[new_reg].is_record := ray[s1.ray].is_record;
+        if ray[s1.ray].is_record then
+          miss[new_reg].half := ray[s1.ray].half;
+        else
+          undefine miss[new_reg].half;
+        end;
         burst[new_reg].active := true;
         burst[new_reg].line := s1.line;
         burst[new_reg].sent := 0;
@@ -539,12 +603,20 @@ begin
       next_s1.line := ray[released].line;
     elsif pick_fire then
       ray[pick].line := l;
+      ray[pick].is_record := part != BEATS;
+      if part != BEATS then
+        ray[pick].half := part;
+      end;
       ray[pick].left := ray[pick].left - 1;
       ray[pick].state := RAY_PIPE;
       next_s1.valid := true;
       next_s1.ray := pick;
       next_s1.line := l;
     end;
+  elsif s1_fire then
+    next_s1.valid := false;
+    undefine next_s1.ray;
+    undefine next_s1.line;
   end;
 
   -- Edge: walk, pending walk and their row reads
@@ -561,6 +633,7 @@ begin
     end;
     next_walk.line := miss[next_walk.reg].line;
     next_walk.failed := miss[next_walk.reg].faulted;
+    next_walk.bypass := miss[next_walk.reg].is_record;
     walk_buffer := 1 - walk_buffer;
   elsif deliver_take then
     next_walk.first := false;
@@ -570,6 +643,7 @@ begin
       undefine next_walk.reg;
       undefine next_walk.line;
       undefine next_walk.first;
+      undefine next_walk.bypass;
       undefine next_walk.failed;
       undefine next_walk.wait;
     end;
@@ -592,7 +666,11 @@ begin
   for c: beat_t do
     if !isundefined(landing.column[c]) then
       if landing.column[c] then
-        line_buffer[landing.buffer][c] := landing.value[c];
+        if isundefined(landing.value[c]) then
+          undefine line_buffer[landing.buffer][c];
+        else
+          line_buffer[landing.buffer][c] := landing.value[c];
+        end;
       end;
     end;
   end;
@@ -621,12 +699,12 @@ begin
     if miss[beat].state != REG_FETCH | miss[beat].line != burst[beat].line then
       error "R beat for a register that does not expect it";
     end;
-    miss[beat].row[beat_column] := burst[beat].line;
+    miss[beat].row[column] := burst[beat].line;
     if bad then
       miss[beat].faulted := true;
     end;
     burst[beat].sent := burst[beat].sent + 1;
-    if burst[beat].sent = BEATS then
+    if burst[beat].sent = BEATS | miss[beat].is_record then
       burst[beat].active := false;
       undefine burst[beat].line;
       undefine burst[beat].sent;
@@ -651,9 +729,12 @@ begin
           (choice = 0 & !exists m: reg_t do miss[m].state = REG_QUEUED endexists));
 end;
 
-ruleset pick: ray_t; l: line_t; beat: beat_choice_t; bad: boolean; stall: boolean; choice: reg_t do
+ruleset pick: ray_t; l: line_t; part: part_t; beat: beat_choice_t; bad: boolean; stall: boolean;
+        choice: reg_t do
   rule "clock with a pick"
-    ray[pick].state = RAY_IDLE & ray[pick].left > 0 & clock_inputs_ok(beat, bad, stall, choice)
+    ray[pick].state = RAY_IDLE & ray[pick].left > 0 & (part = BEATS | RECORDS = 1) &
+    (part != BEATS | WHOLES = 1) &
+    clock_inputs_ok(beat, bad, stall, choice)
   ==>
   var
     asked: ray_t;
@@ -661,7 +742,7 @@ ruleset pick: ray_t; l: line_t; beat: beat_choice_t; bad: boolean; stall: boolea
   begin
     asked := pick;
     asked_line := l;
-    clock(true, asked, asked_line, beat, bad, stall, choice);
+    clock(true, asked, asked_line, part, beat, bad, stall, choice);
   end;
 end;
 
@@ -675,7 +756,7 @@ ruleset beat: beat_choice_t; bad: boolean; stall: boolean; choice: reg_t do
   begin
     undefine nobody;
     undefine no_line;
-    clock(false, nobody, no_line, beat, bad, stall, choice);
+    clock(false, nobody, no_line, BEATS, beat, bad, stall, choice);
   end;
 end;
 
@@ -724,6 +805,7 @@ ruleset w: ways_t do
     undefine s2.line;
     undefine s2.way;
     undefine s2.first;
+    undefine s2.bypass;
     undefine s2.failed;
     undefine s2.buffer;
     s3.valid := false;
@@ -733,6 +815,7 @@ ruleset w: ways_t do
     undefine walk.reg;
     undefine walk.line;
     undefine walk.first;
+    undefine walk.bypass;
     undefine walk.failed;
     undefine walk.wait;
     walk_buffer := 0;
@@ -754,15 +837,18 @@ invariant "a line is installed in one way at most"
     a < b -> !(b < ways & !isundefined(tag[a]) & !isundefined(tag[b]) & tag[a] = tag[b])
   endforall endforall;
 
-invariant "one register takes waiters for a line"
+invariant "one register takes waiters for a key"
   forall a: reg_t do forall b: reg_t do
     a < b & miss[a].state != REG_FREE & miss[b].state != REG_FREE &
-    miss[a].state != REG_WALKING & miss[b].state != REG_WALKING -> miss[a].line != miss[b].line
+    miss[a].state != REG_WALKING & miss[b].state != REG_WALKING & miss[a].line = miss[b].line ->
+      (miss[a].is_record != miss[b].is_record |
+       (miss[a].is_record & miss[b].is_record & miss[a].half != miss[b].half))
   endforall endforall;
 
-invariant "a line is installed or pending, never both"
+invariant "a line is installed or pending as a whole line, never both"
   forall m: reg_t do forall w: way_t do
-    (miss[m].state != REG_FREE & miss[m].state != REG_WALKING) -> !tag_match(w, miss[m].line)
+    (miss[m].state != REG_FREE & miss[m].state != REG_WALKING & !miss[m].is_record) ->
+      !tag_match(w, miss[m].line)
   endforall endforall;
 
 invariant "a waiting ray is on exactly one list once"
@@ -811,4 +897,5 @@ invariant "a walking register is the walk"
   endforall;
 
 liveness "every ray completes"
+  COMPLETION = 0 |
   forall r: ray_t do ray[r].state = RAY_DONE | ray[r].state = RAY_FAILED endforall;
