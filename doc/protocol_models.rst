@@ -68,7 +68,7 @@ xrt_fetch_pipe.m has one rule per clock edge and follows xrt_fetch, xrt_fetch_ms
 - The first delivery marks the register walking, installs the line from its line buffer when S2 goes, and reads the same buffer again at S3 in the next cycle. Later deliveries read the way it installed. An error walk ends every waiter with AXI_READ and installs nothing.
 - A complete register is taken as the walk when there is none, or as the pending walk once the walk's own row has been read in full. The pending walk reads its row into the other line buffer and becomes the walk at the edge where the walk's last delivery is selected. Each column of a row is read in a cycle in which no R beat writes that column, and lands in the line buffer at the next edge. No register is taken while S2 holds a first delivery that is refused.
 - A refused S2 holds S1, S2, the pick and the walk. R beats, the append stage, row reads, landings and the S3 hand-off go on.
-- With records (constant RECORDS), the CAM is keyed as in the message model, a record burst is one beat into the record's column, every delivery of a record walk goes to S3 with its line buffer and installs nothing, and no register is taken while S2 holds a refused delivery that reads a line buffer (a first delivery or a record delivery). A miss goes to the append stage beside an urgent delivery, unless it asks for the line whose first delivery is offered.
+- With records (constant RECORDS), the CAM is keyed as in the message model, a record burst is one beat into the record's column, every delivery of a record walk goes to S3 with its line buffer and installs nothing, and no register is taken while S2 holds a refused delivery that reads a line buffer (a first delivery or a record delivery).
 
 It checks the same data, ownership and completion properties as the message model. Data reaches a ray from the data RAM, the installed way or the line buffer, so a buffer that is overwritten or read before it lands is caught. It also checks that a whole-line lookup at S1 never finds its line both in the tags and in a miss register, that no append reaches a free register or a register after its first delivery, that every ray in the pipe is in exactly one stage, that the walk and the pending walk are exactly the registers taken for replay, and that no register is freed with beats due.
 
@@ -228,7 +228,7 @@ Stack, spill error while a pop waits:
 Mutants
 -------
 
-Each model was run against these changes of its own rules, and each run fails with the error shown.
+Each model was run against these changes of its own rules, at the size named in brackets or else at its base size, and each run fails with the error shown. The fetch mutants were run on the models as committed.
 
 ============== ================================================ =================================================
 model          change                                           failure
@@ -247,7 +247,7 @@ xrt_fetch_pipe one line buffer for the walk and the pending walk read of an unde
 xrt_fetch_pipe no start hold while a first delivery is refused   ray gets data of another line (three registers)
 xrt_fetch_pipe row read lands in the cycle of the read           ray gets data of another line (three registers)
 xrt_fetch_pipe CAM key without the half                          read of a record half never written (records)
-xrt_fetch_pipe start held only for a refused first delivery      ray gets data of another line (records, four rays)
+xrt_fetch_pipe start held only for a refused first delivery      read of a record half never written (records, four rays)
 xrt_fetch_pipe both-places check on record lookups too           line seen both in the tags and in a register (records)
 xrt_stack      background refill ignores B responses             read of undefined continuation at BLAS exit
 xrt_stack      BLAS blocks use their TLAS halves                 BLAS traffic spilled the TLAS top half
