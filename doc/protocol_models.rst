@@ -228,29 +228,29 @@ Stack, spill error while a pop waits:
 Mutants
 -------
 
-Each model was run against these changes of its own rules, at the size named in brackets or else at its base size, and each run fails with the error shown. The fetch mutants were run on the models as committed.
+Each model was run against these changes of its own rules, at the size shown (regs3, records and records4 are the xrt_fetch_pipe sizes of those names), and each run fails with the error shown. The fetch mutants were run on the models as committed.
 
-============== ================================================ =================================================
-model          change                                           failure
-============== ================================================ =================================================
-xrt_fetch_msg  CAM matches a register while it is walked         line installed and pending at once
-xrt_fetch_msg  error beat queues the register before RLAST       burst in flight for a register not fetching
-xrt_fetch_msg  line buffer loaded while a hand-off reads it      ray gets data of another line
-xrt_fetch_msg  a second register walks beside the first          ray gets data of another line
-xrt_fetch_pipe S1 hit on the victim way is kept                  ray gets data of another line
-xrt_fetch_pipe no hit on the installing line                     line installed and pending at once
-xrt_fetch_pipe CAM matches walked registers                      line seen both in the tags and in a register
-xrt_fetch_pipe no same-line hold at the first delivery           waiter appended after the first delivery
-xrt_fetch_pipe last-waiter check ignores the same-cycle append   waiting ray on no list
-xrt_fetch_pipe pending walk before the walk's row is read        read of an undefined line buffer
-xrt_fetch_pipe one line buffer for the walk and the pending walk read of an undefined line buffer (three registers)
-xrt_fetch_pipe no start hold while a first delivery is refused   ray gets data of another line (three registers)
-xrt_fetch_pipe row read lands in the cycle of the read           ray gets data of another line (three registers)
-xrt_fetch_pipe CAM key without the half                          read of a record half never written (records)
-xrt_fetch_pipe start held only for a refused first delivery      read of a record half never written (records, four rays)
-xrt_fetch_pipe both-places check on record lookups too           line seen both in the tags and in a register (records)
-xrt_stack      background refill ignores B responses             read of undefined continuation at BLAS exit
-xrt_stack      BLAS blocks use their TLAS halves                 BLAS traffic spilled the TLAS top half
-xrt_stack      no drop of a claimed refill                       fill landed on live entries
-xrt_stack      BLAS base not rounded up                          BLAS half holds the TLAS top
-============== ================================================ =================================================
+============== ======== ================================================= ============================================
+model          size     change                                            failure
+============== ======== ================================================= ============================================
+xrt_fetch_msg  base     CAM matches a register while it is walked         line installed and pending at once
+xrt_fetch_msg  base     error beat queues the register before RLAST       burst in flight for a register not fetching
+xrt_fetch_msg  base     line buffer loaded while a hand-off reads it      ray gets data of another line
+xrt_fetch_msg  base     a second register walks beside the first          ray gets data of another line
+xrt_fetch_pipe base     S1 hit on the victim way is kept                  ray gets data of another line
+xrt_fetch_pipe base     no hit on the installing line                     line installed and pending at once
+xrt_fetch_pipe base     CAM matches walked registers                      line seen both in the tags and in a register
+xrt_fetch_pipe base     no same-line hold at the first delivery           waiter appended after the first delivery
+xrt_fetch_pipe base     last-waiter check ignores the same-cycle append   waiting ray on no list
+xrt_fetch_pipe base     pending walk before the walk's row is read        read of an undefined line buffer
+xrt_fetch_pipe regs3    one line buffer for the walk and the pending walk read of an undefined line buffer
+xrt_fetch_pipe regs3    no start hold while a first delivery is refused   ray gets data of another line
+xrt_fetch_pipe regs3    row read lands in the cycle of the read           ray gets data of another line
+xrt_fetch_pipe records  CAM key without the half                          read of a record half never written
+xrt_fetch_pipe records4 start held only for a refused first delivery      read of a record half never written
+xrt_fetch_pipe records  both-places check on record lookups too           line seen both in the tags and in a register
+xrt_stack      base     background refill ignores B responses             read of undefined continuation at BLAS exit
+xrt_stack      base     BLAS blocks use their TLAS halves                 BLAS traffic spilled the TLAS top half
+xrt_stack      base     no drop of a claimed refill                       fill landed on live entries
+xrt_stack      base     BLAS base not rounded up                          BLAS half holds the TLAS top
+============== ======== ================================================= ============================================
