@@ -70,6 +70,9 @@ typedef struct {
   int pin_levels;    /* TLAS levels locked in the cache once installed */
   int mshr;          /* miss registers, 0 for unlimited */
   int loop;          /* cycles from a lookup to the ray's next ready */
+  int front_end;     /* deliveries share the S2 slot with hits */
+  int record_urgent; /* a record's deliveries go ahead of hits at once */
+  int s1_fix;        /* a miss in S1 goes ahead beside an urgent delivery */
 } policy_t;
 
 static int parse_install(const char *text, int *out)
@@ -325,12 +328,17 @@ static void usage(void)
           "  --pin=N               the top N TLAS levels stay locked once installed\n"
           "  --hash                set index from line bits 5:0, 11:6 and 17:12 folded together\n"
           "  --mshr=N              miss registers (0 for unlimited, the default)\n"
-          "  --loop=N              cycles from a lookup or an arrival to the next ready (50)\n");
+          "  --loop=N              cycles from a lookup or an arrival to the next ready (50)\n"
+          "  --front-end           each waiter's delivery takes the S2 slot that hits use, and the\n"
+          "                        loop runs from S2 to the ray's next ready\n"
+          "  --record-urgent       with --front-end, a record's deliveries go ahead of hits at once\n"
+          "                        and hold S1; other deliveries do so after four cycles\n"
+          "  --s1-fix              with --front-end, a miss in S1 goes ahead beside an urgent delivery\n");
 }
 
 int main(int argc, char **argv)
 {
-  policy_t policy = {INSTALL_MRU, 0, INSTALL_MRU, 0, 0, 50};
+  policy_t policy = {INSTALL_MRU, 0, INSTALL_MRU, 0, 0, 50, 0, 0, 0};
   const char *path = NULL;
   for (int i = 1; i < argc; i++) {
     const char *arg = argv[i];
@@ -347,6 +355,12 @@ int main(int argc, char **argv)
       policy.pin_levels = atoi(arg + 6);
     else if (!strncmp(arg, "--mshr=", 7))
       policy.mshr = atoi(arg + 7);
+    else if (!strcmp(arg, "--front-end"))
+      policy.front_end = 1;
+    else if (!strcmp(arg, "--record-urgent"))
+      policy.record_urgent = 1;
+    else if (!strcmp(arg, "--s1-fix"))
+      policy.s1_fix = 1;
     else if (!strncmp(arg, "--loop=", 7))
       bad = (policy.loop = atoi(arg + 7)) < 1;
     else if (arg[0] != '-' && !path)
@@ -404,6 +418,10 @@ int main(int argc, char **argv)
   int num_pending = 0, max_pending = 0;
   pending_t *pending = calloc(8192, sizeof *pending);
   heap_t ready = {0};
+  heap_t deliveries = {0};  /* front end only, slot field of a waiter */
+  uint8_t *delivery_record = calloc(SLOTS, 1);
+  int s1_valid = 0, s1_slot = 0, delivery_wait = 0;
+  long s2_deliveries = 0, s2_hits = 0, s1_held = 0;
   timeline_t timeline = {0};
   int position[SLOTS], ray_of[SLOTS];
   long hit_time[SLOTS], hit_loop_sum = 0, hit_loop_count = 0, latency_sum = 0;
@@ -419,10 +437,25 @@ int main(int argc, char **argv)
     heap_push(&ready, (event_t){s, order++, s});
   }
 
-  while (ready.count) {
-    event_t e = heap_pop(&ready);
-    if (e.time > now)
-      now = e.time;
+  while (ready.count || deliveries.count || s1_valid) {
+    int s;
+    if (policy.front_end) {
+      /* nothing to do before the next event */
+      if (!s1_valid && !(deliveries.count && deliveries.items[0].time <= now)) {
+        long next_event = -1;
+        if (ready.count)
+          next_event = ready.items[0].time;
+        if (deliveries.count && (next_event < 0 || deliveries.items[0].time < next_event))
+          next_event = deliveries.items[0].time;
+        if (next_event > now)
+          now = next_event;
+      }
+    } else {
+      event_t e = heap_pop(&ready);
+      if (e.time > now)
+        now = e.time;
+      s = e.slot;
+    }
 
     /* installs of reads that arrived by now */
     for (int p = 0; p < num_pending;) {
@@ -434,18 +467,66 @@ int main(int argc, char **argv)
       }
     }
 
-    int s = e.slot;
-    trace_t *trace = &traces[ray_of[s]];
-    if (position[s] == trace->count) {
-      last_done = now;
-      if (next_ray < rays.count) {
-        ray_of[s] = next_ray++;
-        position[s] = 0;
-        heap_push(&ready, (event_t){now + 1, order++, s});
+    if (policy.front_end) {
+      /* S1 load, ending finished rays on the way */
+      while (!s1_valid && ready.count && ready.items[0].time <= now) {
+        int r = heap_pop(&ready).slot;
+        if (position[r] == traces[ray_of[r]].count) {
+          last_done = now;
+          if (next_ray < rays.count) {
+            ray_of[r] = next_ray++;
+            position[r] = 0;
+            heap_push(&ready, (event_t){now + 1, order++, r});
+          }
+          continue;
+        }
+        s1_valid = 1;
+        s1_slot = r;
       }
-      continue;
+
+      /* S2 goes to an urgent delivery, else to a hit in S1, else to any delivery */
+      int s1_hit = 0;
+      if (s1_valid) {
+        const access_t *h = &traces[ray_of[s1_slot]].items[position[s1_slot]];
+        int want = (h->kind == K_INST) ? 1 << h->half : 3;
+        int at = find(&cache, h->line);
+        s1_hit = at >= 0 && (cache.halves[set_of(h->line)][at] & want) == want;
+      }
+      int d_valid = deliveries.count && deliveries.items[0].time <= now;
+      int urgent = d_valid && ((policy.record_urgent && delivery_record[deliveries.items[0].slot]) ||
+                               delivery_wait >= 4);
+      int take = d_valid && (urgent || !(s1_valid && s1_hit));
+      int fire = s1_valid && !(urgent && (s1_hit || !policy.s1_fix));
+      if (take) {
+        int r = heap_pop(&deliveries).slot;
+        heap_push(&ready, (event_t){now + policy.loop, order++, r});
+        s2_deliveries++;
+        delivery_wait = 0;
+      } else if (d_valid) {
+        delivery_wait++;
+      }
+      if (!fire) {
+        if (s1_valid)
+          s1_held++;
+        now++;
+        continue;
+      }
+      s = s1_slot;
+      s1_valid = 0;
+    } else {
+      trace_t *trace = &traces[ray_of[s]];
+      if (position[s] == trace->count) {
+        last_done = now;
+        if (next_ray < rays.count) {
+          ray_of[s] = next_ray++;
+          position[s] = 0;
+          heap_push(&ready, (event_t){now + 1, order++, s});
+        }
+        continue;
+      }
     }
 
+    trace_t *trace = &traces[ray_of[s]];
     const access_t *a = &trace->items[position[s]];
     if (hit_time[s] >= 0) {
       hit_loop_sum += now - hit_time[s];
@@ -456,12 +537,14 @@ int main(int argc, char **argv)
     int set = set_of(a->line);
     int way = find(&cache, a->line);
     long next;
+    int missed = 0;
     if (way >= 0 && (cache.halves[set][way] & need) == need) {
       touch(&cache, set, way);
       hits++;
       kind_hits[a->kind]++;
       hit_time[s] = now;
       next = now + policy.loop;
+      s2_hits++;
     } else {
       long arrival = -1;
       for (int p = 0; p < num_pending; p++)
@@ -514,11 +597,17 @@ int main(int argc, char **argv)
         kind_merged[a->kind]++;
       }
       next = arrival + policy.loop;
+      missed = 1;
     }
     lookups++;
     kind_lookups[a->kind]++;
     position[s]++;
-    heap_push(&ready, (event_t){next, order++, s});
+    if (policy.front_end && missed) {
+      delivery_record[s] = a->kind == K_INST;
+      heap_push(&deliveries, (event_t){next - policy.loop, order++, s});
+    } else {
+      heap_push(&ready, (event_t){next, order++, s});
+    }
     now++;
   }
 
@@ -573,6 +662,9 @@ int main(int argc, char **argv)
          idle_waiting, 100.0 * busy_waiting / (busy_waiting + idle_waiting));
   printf("reads outstanding at most %d, lookups that found no free register %ld\n", max_pending,
          register_waits);
+  if (policy.front_end)
+    printf("front end: %ld hits and %ld deliveries into S2, S1 held %ld cycles\n", s2_hits,
+           s2_deliveries, s1_held);
   printf("mean read %.1f cycles from issue to arrival, hit loop %.1f cycles\n",
          (double)latency_sum / reads, (double)hit_loop_sum / hit_loop_count);
   printf("tag hit rate %.2f%%\n", 100.0 * tag_hit_rate);
