@@ -172,13 +172,16 @@ The data bus is 256 bits, addresses are 48 bits and IDs are 8 bits.
 Transfer            ID      Length  Size  Burst  Address
 ==================  ======  ======  ====  =====  =============================
 node line read      0-127   4       32 B  INCR   base + line x 128
+instance record     0-127   2       32 B  INCR   base + record offset x 64
+read
 stack fill read     0x80    1       32 B  INCR   spill base + slot x 1024 + block x 32
 stack spill write   0x00    1       32 B  INCR   spill base + slot x 1024 + block x 32
 ==================  ======  ======  ====  =====  =============================
 
 ``ARCACHE`` and ``AWCACHE`` are 0011, the protection bits are 000, ``WSTRB``
-is all ones and ``WLAST`` is set. A node read's ID is the miss register that
-owns it. At most 128 node reads are outstanding, and an ID is not reused
+is all ones and ``WLAST`` is set. The record offset is bits 29:0 of the
+instance reference. A node or record read's ID is the miss register that
+owns it. At most 128 node and record reads are outstanding, and an ID is not reused
 until the last beat of its previous burst has arrived. Beats of different
 bursts may arrive interleaved and in any order between IDs. Fill reads and
 spill writes use one ID each, so their responses return in issue order.
@@ -187,7 +190,16 @@ spill writes use one ID each, so their responses return in issue order.
 Every address the unit issues lies in the window, with the whole transfer
 inside it. An ``RRESP`` or ``BRESP`` other than OKAY is an error. An error on
 any beat of a node read ends every ray waiting for that line with AXI_READ,
-and nothing of that line is cached. An error on a spill write ends its ray
+and nothing of that line is cached. An error on either beat of a record read
+ends every ray waiting for that record with AXI_READ.
+
+Instance records are never cached. Rays that miss on one record while its
+read is outstanding share that read, and a ray that looks up the record
+after the deliveries of that read have started issues a new read. A record
+lookup still compares the cache tags, so a line that is cached because it
+was also reached as a node or triangle line serves the record from the
+cache, even while a record read of the same half is outstanding. A record
+lookup that misses counts in PERF_CACHE_MISSES. An error on a spill write ends its ray
 with AXI_WRITE at the ray's next step, or is only logged if the ray has
 already ended.
 
@@ -593,6 +605,9 @@ a lookup meets the install of its line       hit on the installed line, no secon
 a lookup hits the way being replaced         treated as a miss, so the old line is never used
 a miss finds every miss register busy        the ray waits and retries in arrival order
 an error beat on a line with many waiters    every waiter ends with AXI_READ, other rays go on
+several rays miss on one record              one 64-byte read; every waiter gets the same record
+a record looked up after its read delivered  a new 64-byte read, because records are not cached
+a line read as a record half and as a line   two reads; each ray gets its own half or line
 two rays ready at once                       express rays in push order, others free, bounded as below
 final responses and candidates of two rays   order is free
 resume against the slot's next candidate     only the matching sequence number acts
