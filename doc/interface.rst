@@ -172,8 +172,7 @@ The data bus is 256 bits, addresses are 48 bits and IDs are 8 bits.
 Transfer            ID      Length  Size  Burst  Address
 ==================  ======  ======  ====  =====  =============================
 node line read      0-127   4       32 B  INCR   base + line x 128
-instance record     0-127   2       32 B  INCR   base + record offset x 64
-read
+record half read    0-127   2       32 B  INCR   base + record offset x 64
 stack fill read     0x80    1       32 B  INCR   spill base + slot x 1024 + block x 32
 stack spill write   0x00    1       32 B  INCR   spill base + slot x 1024 + block x 32
 ==================  ======  ======  ====  =====  =============================
