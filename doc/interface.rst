@@ -36,16 +36,16 @@ The top level is ``xrt_top``. Its parameter ``CFG`` is one ``xrt_cfg_t``
 configuration struct, and every payload is a type parameter whose default is
 the struct of the same name in ``xrt_pkg``.
 
-========================  =====  ===========  ===================================
-Port group                Dir    Protocol     Payload
-========================  =====  ===========  ===================================
-``ray_*``                 in     valid/ready  ``ray_req_t``
-``resume_*``              in     valid/ready  ``resume_t``
-``resp_*``                out    valid/ready  ``resp_t``
-``axi_req``, ``axi_rsp``  out/in AXI4         ``axi_req_t``, ``axi_rsp_t``
-``apb_req``, ``apb_rsp``  in/out APB4         ``apb_req_t``, ``apb_rsp_t``
-``irq``                   out    level        error log not empty, enabled
-========================  =====  ===========  ===================================
+========================  ======  ===========  ===================================
+Port group                Dir     Protocol     Payload
+========================  ======  ===========  ===================================
+``ray_*``                 in      valid/ready  ``ray_req_t``
+``resume_*``              in      valid/ready  ``resume_t``
+``resp_*``                out     valid/ready  ``resp_t``
+``axi_req``, ``axi_rsp``  out/in  AXI4         ``axi_req_t``, ``axi_rsp_t``
+``apb_req``, ``apb_rsp``  in/out  APB4         ``apb_req_t``, ``apb_rsp_t``
+``irq``                   out     level        error log not empty, enabled
+========================  ======  ===========  ===================================
 
 A transfer happens on a rising edge where valid and ready are both high. A
 valid output stays high with a stable payload until it is accepted. The unit
@@ -236,18 +236,18 @@ window ends the ray with WINDOW when it is visited, and no read is issued.
 Internal node (128 bytes)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-======  ============================  =========================
-Bytes   Content                       Type
-======  ============================  =========================
-0-15    lo x of children 0-3          FP32 x 4
-16-31   lo y of children 0-3          FP32 x 4
-32-47   lo z of children 0-3          FP32 x 4
-48-63   hi x of children 0-3          FP32 x 4
-64-79   hi y of children 0-3          FP32 x 4
-80-95   hi z of children 0-3          FP32 x 4
-96-111  references of children 0-3    32-bit x 4
-112-127 reserved, ignored
-======  ============================  =========================
+=======  ============================  =========================
+Bytes    Content                       Type
+=======  ============================  =========================
+0-15     lo x of children 0-3          FP32 x 4
+16-31    lo y of children 0-3          FP32 x 4
+32-47    lo z of children 0-3          FP32 x 4
+48-63    hi x of children 0-3          FP32 x 4
+64-79    hi y of children 0-3          FP32 x 4
+80-95    hi z of children 0-3          FP32 x 4
+96-111   references of children 0-3    32-bit x 4
+112-127  reserved, ignored
+=======  ============================  =========================
 
 An unused child has lo = +inf and hi = -inf on every axis, which the box test
 never enters. Its reference is never read.
@@ -639,34 +639,34 @@ The APB4 slave has zero wait states. Addresses are byte addresses. Every
 register is 32 bits. Writes honour ``PSTRB`` byte lanes. An unmapped address
 reads zero and gets ``PSLVERR``.
 
-===========  ==================  ============  =========  ===================================================
-Address      Name                Access        Reset      Fields
-===========  ==================  ============  =========  ===================================================
-0x000        CTRL                rw            0x1        0 ENABLE, 1 INVALIDATE (write 1, reads 0, idle only)
-0x004        STATUS              ro            \-         0 IDLE, 24:16 SLOTS_IN_USE
+===========  ==================  ============  =========  ====================================================
+Address      Name                Access        Reset       Fields
+===========  ==================  ============  =========  ====================================================
+0x000        CTRL                rw            0x1         0 ENABLE, 1 INVALIDATE (write 1, reads 0, idle only)
+0x004        STATUS              ro            \-          0 IDLE, 24:16 SLOTS_IN_USE
 0x008        VERSION             ro            0x00010000
-0x010        WINDOW_BASE_LO      rw, idle      0          31:7 address bits 31:7, 6:0 read 0
-0x014        WINDOW_BASE_HI      rw, idle      0          15:0 address bits 47:32
-0x018        WINDOW_LIMIT_LO     rw, idle      0          31:7 address bits 31:7 (exclusive limit)
-0x01C        WINDOW_LIMIT_HI     rw, idle      0          15:0 address bits 47:32
-0x020        SPILL_BASE_LO       rw, idle      0          31:10 address bits 31:10, 9:0 read 0
-0x024        SPILL_BASE_HI       rw, idle      0          15:0 address bits 47:32
-0x028        VISIT_LIMIT         rw            4096       23:0
-0x030        IRQ_ENABLE          rw            0          0 LOG
-0x034        IRQ_STATUS          ro            0          0 LOG (error log not empty)
-0x040+4c     ERR_COUNT[c]        ro, wc        0          saturating count of events with code c (2 to 15)
-0x080        LOG_STATUS          ro, wc        0          5:0 entries, 31:16 dropped entries (saturating)
-0x084        LOG_HEAD0           ro            0          31 valid, 27:24 code, 23:16 slot, 15:0 tag
-0x088        LOG_HEAD1           ro, pop       0          info of the head entry, a read pops it
-0x0C0        PERF_CYCLES         ro, wc        0          cycles since the last clear
-0x0C4        PERF_RAYS_ACCEPTED  ro, wc        0          ray requests accepted, bad ones included
-0x0C8        PERF_RAYS_RETIRED   ro, wc        0          final responses accepted by the shader
-0x0CC        PERF_VISITS_BOX     ro, wc        0          node lines delivered to the box pipeline
-0x0D0        PERF_VISITS_TRI     ro, wc        0          triangle lines delivered
-0x0D4        PERF_VISITS_XFORM   ro, wc        0          instance records delivered
-0x0D8        PERF_CACHE_HITS     ro, wc        0          lookups that hit
-0x0DC        PERF_CACHE_MISSES   ro, wc        0          lookups that missed
-===========  ==================  ============  =========  ===================================================
+0x010        WINDOW_BASE_LO      rw, idle      0           31:7 address bits 31:7, 6:0 read 0
+0x014        WINDOW_BASE_HI      rw, idle      0           15:0 address bits 47:32
+0x018        WINDOW_LIMIT_LO     rw, idle      0           31:7 address bits 31:7 (exclusive limit)
+0x01C        WINDOW_LIMIT_HI     rw, idle      0           15:0 address bits 47:32
+0x020        SPILL_BASE_LO       rw, idle      0           31:10 address bits 31:10, 9:0 read 0
+0x024        SPILL_BASE_HI       rw, idle      0           15:0 address bits 47:32
+0x028        VISIT_LIMIT         rw            4096        23:0
+0x030        IRQ_ENABLE          rw            0           0 LOG
+0x034        IRQ_STATUS          ro            0           0 LOG (error log not empty)
+0x040+4c     ERR_COUNT[c]        ro, wc        0           saturating count of events with code c (2 to 15)
+0x080        LOG_STATUS          ro, wc        0           5:0 entries, 31:16 dropped entries (saturating)
+0x084        LOG_HEAD0           ro            0           31 valid, 27:24 code, 23:16 slot, 15:0 tag
+0x088        LOG_HEAD1           ro, pop       0           info of the head entry, a read pops it
+0x0C0        PERF_CYCLES         ro, wc        0           cycles since the last clear
+0x0C4        PERF_RAYS_ACCEPTED  ro, wc        0           ray requests accepted, bad ones included
+0x0C8        PERF_RAYS_RETIRED   ro, wc        0           final responses accepted by the shader
+0x0CC        PERF_VISITS_BOX     ro, wc        0           node lines delivered to the box pipeline
+0x0D0        PERF_VISITS_TRI     ro, wc        0           triangle lines delivered
+0x0D4        PERF_VISITS_XFORM   ro, wc        0           instance records delivered
+0x0D8        PERF_CACHE_HITS     ro, wc        0           lookups that hit
+0x0DC        PERF_CACHE_MISSES   ro, wc        0           lookups that missed
+===========  ==================  ============  =========  ====================================================
 
 ``wc`` means that a write of any value clears the register (for LOG_STATUS,
 the dropped count), whatever ``PSTRB``. A clear in the same cycle as new
