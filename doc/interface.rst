@@ -639,9 +639,9 @@ The APB4 slave has zero wait states. Addresses are byte addresses. Every
 register is 32 bits. Writes honour ``PSTRB`` byte lanes. An unmapped address
 reads zero and gets ``PSLVERR``.
 
-===========  ==================  ============  =========  ====================================================
+===========  ==================  ============  ==========  ===================================================
 Address      Name                Access        Reset       Fields
-===========  ==================  ============  =========  ====================================================
+===========  ==================  ============  ==========  ===================================================
 0x000        CTRL                rw            0x1         0 ENABLE, 1 INVALIDATE (write 1, reads 0, idle only)
 0x004        STATUS              ro            \-          0 IDLE, 24:16 SLOTS_IN_USE
 0x008        VERSION             ro            0x00010000
@@ -666,7 +666,7 @@ Address      Name                Access        Reset       Fields
 0x0D4        PERF_VISITS_XFORM   ro, wc        0           instance records delivered
 0x0D8        PERF_CACHE_HITS     ro, wc        0           lookups that hit
 0x0DC        PERF_CACHE_MISSES   ro, wc        0           lookups that missed
-===========  ==================  ============  =========  ====================================================
+===========  ==================  ============  ==========  ===================================================
 
 ``wc`` means that a write of any value clears the register (for LOG_STATUS,
 the dropped count), whatever ``PSTRB``. A clear in the same cycle as new
