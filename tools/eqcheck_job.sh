@@ -1,6 +1,8 @@
 #!/bin/sh
 # Usage: tools/eqcheck_job.sh TOP WALL_SECONDS LIBERTY..
 # Writes the eqcheck job that proves in/net.v against the reference in/ref.v.
+# A unit with a reset port starts both designs from it, because otherwise the
+# netlist may start in a state that the reference never reaches.
 top=$1
 wall=$2
 shift 2
@@ -24,3 +26,7 @@ clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: $wall
 JOB
+if grep -q '^ *input rst_n;' in/net.v 2>/dev/null; then
+  echo "reset: {rst_n: 0}"
+  echo "reset_cycles: 1"
+fi

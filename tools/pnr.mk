@@ -71,7 +71,7 @@ pnr-eqcheck:
 	  || { tail -20 $(PNR_EQ)/ref.log; exit 1; }
 	cp $(PNR_WORK)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_EQ)/in/net.v
 	cp -r $(PNR_WORK)/netlist/stages $(PNR_EQ)/in/stages
-	tools/eqcheck_job.sh $(PNR_UNIT) $(EQCHECK_WALL) $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS) > $(PNR_EQ)/job.yaml
+	cd $(PNR_EQ) && $(abspath tools/eqcheck_job.sh) $(PNR_UNIT) $(EQCHECK_WALL) $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS) > job.yaml
 	cd $(PNR_EQ) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; code=$$?; \
 	tail -5 eqcheck.log; \
 	if [ $$code -eq 0 ]; then echo "eqcheck $(PNR_UNIT): equivalent"; \
