@@ -27,8 +27,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
 # The memory port has more pins than logic, so its die is sized by the pins.
-# Traversal control and the ray store are mostly register files, whose
-# columns and routing channels set the die.
+# Traversal control and the ray store are mostly register files, which need
+# room around their pin edges.
 ifeq ($(DESIGN_NAME),xrt_mem_port)
 export CORE_UTILIZATION = 25
 endif
