@@ -330,15 +330,42 @@ module xrt_ctrl
 
   // WINDOW SIZE
 
-  // The subtract runs every cycle from the registers, so window_lines
-  // follows a write one cycle later and never combines into the units.
-  logic [  LINE_DIFF_W:0] line_diff;
+  // The subtract runs from the registers in two halves over two cycles, so
+  // window_lines follows a write two cycles later and never combines into
+  // the units. The window is written only while the unit is idle, and a ray
+  // accepted with the write spends more than ten cycles in the intake
+  // before its first window check, so it sees the new size.
+  localparam int DIFF_LOW_W = LINE_DIFF_W / 2;
+  localparam int DIFF_HIGH_W = LINE_DIFF_W - DIFF_LOW_W;
+
   logic [LINE_DIFF_W-1:0] window_base_line;
   logic [LINE_DIFF_W-1:0] window_limit_line;
+  logic [DIFF_LOW_W:0] diff_low_q;  // the top bit is the borrow into the upper half
+  logic [DIFF_HIGH_W:0] diff_high_q;  // the top bit is the borrow out
+  logic [DIFF_HIGH_W:0] diff_high_borrow_q;
+  logic [LINE_DIFF_W:0] line_diff;
 
-  assign window_base_line = {window_base_hi_q, window_base_lo_q};
+  assign window_base_line  = {window_base_hi_q, window_base_lo_q};
   assign window_limit_line = {window_limit_hi_q, window_limit_lo_q};
-  assign line_diff = {1'b0, window_limit_line} - {1'b0, window_base_line};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_low_q <= '0;
+      diff_high_q <= '0;
+      diff_high_borrow_q <= '0;
+    end else begin
+      diff_low_q <= {1'b0, window_limit_line[DIFF_LOW_W-1:0]} -
+          {1'b0, window_base_line[DIFF_LOW_W-1:0]};
+      diff_high_q <= {1'b0, window_limit_line[LINE_DIFF_W-1:DIFF_LOW_W]} -
+          {1'b0, window_base_line[LINE_DIFF_W-1:DIFF_LOW_W]};
+      diff_high_borrow_q <= {1'b0, window_limit_line[LINE_DIFF_W-1:DIFF_LOW_W]} -
+          {1'b0, window_base_line[LINE_DIFF_W-1:DIFF_LOW_W]} - (DIFF_HIGH_W + 1)'(1);
+    end
+  end
+
+  assign line_diff = {
+    diff_low_q[DIFF_LOW_W] ? diff_high_borrow_q : diff_high_q, diff_low_q[DIFF_LOW_W-1:0]
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -112,6 +112,7 @@ module tb_ctrl;
   int unsigned m_dropped;
   err_event_t m_log[$];
   logic [LINE_W:0] m_lines;
+  logic [LINE_W:0] m_lines_next;  // the window size follows the registers two cycles later
   bit m_invalidate;
   bit m_irq;
   logic [31:0] m_exp_rdata;
@@ -163,6 +164,7 @@ module tb_ctrl;
     m_dropped = 0;
     m_log.delete();
     m_lines = '0;
+    m_lines_next = '0;
     m_invalidate = 1'b0;
     m_irq = 1'b0;
     m_pop_ok = 1'b0;
@@ -205,7 +207,8 @@ module tb_ctrl;
 
     // registered outputs computed from the state before the edge
     m_irq = m_irq_enable && m_log.size() != 0;
-    m_lines = lines_of(base, limit);
+    m_lines = m_lines_next;
+    m_lines_next = lines_of(base, limit);
     m_invalidate = write && addr == CTRL && strb[0] && data[1];
 
     if (setup) begin
