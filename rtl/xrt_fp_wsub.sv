@@ -175,9 +175,9 @@ module xrt_fp_wsub
   // Each rounded sum is then an add of the upper slices with a small carry
   // in, formed in parallel with the plain sum instead of after it.
   // Every sum is split at FAR_SPLIT. The upper halves are the same in all
-  // four and are formed once for each carry in, so no carry runs over more
-  // than 29 bits. As one 57-bit add, synthesis builds a ripple chain that
-  // misses the clock in the full design.
+  // four and are formed once for each carry in. Written as one 57-bit add,
+  // the plain sum came out of synthesis as a ripple chain that missed the
+  // clock in the full design.
   localparam int LSB_LOW = 2;  // double lsb when the leading bit is 54
   localparam int LSB_MID = 3;  // leading bit 55
   localparam int LSB_HIGH = 4;  // leading bit 56
