@@ -116,10 +116,17 @@ module xrt_box
   // SUBTRACT
   xf_t [  CHILDREN-1:0][AXES-1:0] near_delta;
   xf_t [  CHILDREN-1:0][AXES-1:0] far_delta;
-  xf_t [XF_ADD_LAT-1:0][AXES-1:0] rcp_pipe;
+  xf_t [XF_ADD_LAT-2:0][AXES-1:0] rcp_pipe;
+
+  // The last stage holds one copy of the reciprocal for every child. A single
+  // register would drive the partial products of eight slab multipliers.
+  (* dont_touch = "true" *)xf_t [  CHILDREN-1:0][AXES-1:0] slab_rcp;
 
   always_ff @(posedge clk) begin
-    rcp_pipe <= {rcp_pipe[XF_ADD_LAT-2:0], prep_rcp};
+    rcp_pipe <= {rcp_pipe[XF_ADD_LAT-3:0], prep_rcp};
+    for (int c = 0; c < CHILDREN; c++) begin
+      slab_rcp[c] <= rcp_pipe[XF_ADD_LAT-2];
+    end
   end
 
   for (genvar c = 0; c < CHILDREN; c++) begin : g_sub_child
@@ -141,7 +148,6 @@ module xrt_box
   end
 
   // SLAB MULTIPLY
-  xf_t [AXES-1:0] slab_rcp;
   xf_t [CHILDREN-1:0][AXES-1:0] near_t;
   xf_t [CHILDREN-1:0][AXES-1:0] far_t;
   logic [CHILDREN-1:0][AXES-1:0] near_zero_inf;
@@ -149,17 +155,15 @@ module xrt_box
   logic [XF_MUL_LAT-1:0][CHILDREN-1:0][AXES-1:0] near_zero_inf_pipe;
   logic [XF_MUL_LAT-1:0][CHILDREN-1:0][AXES-1:0] far_zero_inf_pipe;
 
-  assign slab_rcp = rcp_pipe[XF_ADD_LAT-1];
-
   // A zero times an infinity would give NaN. Flag it at the multiplier input
   // and substitute the infinity at its output.
   always_comb begin
     for (int c = 0; c < CHILDREN; c++) begin
       for (int a = 0; a < AXES; a++) begin
-        near_zero_inf[c][a] = (xf_is_zero(near_delta[c][a]) && xf_is_inf(slab_rcp[a])) ||
-            (xf_is_inf(near_delta[c][a]) && xf_is_zero(slab_rcp[a]));
-        far_zero_inf[c][a] = (xf_is_zero(far_delta[c][a]) && xf_is_inf(slab_rcp[a])) ||
-            (xf_is_inf(far_delta[c][a]) && xf_is_zero(slab_rcp[a]));
+        near_zero_inf[c][a] = (xf_is_zero(near_delta[c][a]) && xf_is_inf(slab_rcp[c][a])) ||
+            (xf_is_inf(near_delta[c][a]) && xf_is_zero(slab_rcp[c][a]));
+        far_zero_inf[c][a] = (xf_is_zero(far_delta[c][a]) && xf_is_inf(slab_rcp[c][a])) ||
+            (xf_is_inf(far_delta[c][a]) && xf_is_zero(slab_rcp[c][a]));
       end
     end
   end
@@ -174,14 +178,14 @@ module xrt_box
       xrt_xf_mul u_mul_near (
           .clk(clk),
           .a  (near_delta[c][a]),
-          .b  (slab_rcp[a]),
+          .b  (slab_rcp[c][a]),
           .y  (near_t[c][a])
       );
 
       xrt_xf_mul u_mul_far (
           .clk(clk),
           .a  (far_delta[c][a]),
-          .b  (slab_rcp[a]),
+          .b  (slab_rcp[c][a]),
           .y  (far_t[c][a])
       );
     end
