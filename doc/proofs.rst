@@ -79,7 +79,7 @@ Results
      - ``return`` ``resume_stale``
      - 2 slots
      - abc pdr
-     - see the run
+     - proved
      - unbounded
    * - Every pick is of a pushed slot and carries its request, so a slot is
        picked once per push. A pushed slot is picked within the starvation
@@ -113,7 +113,7 @@ Results
      - ``mshr`` ``progress``
      - 2 registers
      - abc pdr
-     - see the run
+     - proved
      - unbounded
 
 The counterexample of ``return`` ``resume`` is a design fault. The return
@@ -137,3 +137,25 @@ Not covered
   in simulation only.
 - The miss-register harness models the replay side as the fetch unit is
   specified to drive it. It does not prove that the fetch unit drives it so.
+
+Mutant equivalence
+------------------
+
+Two rows of the mutant table survived their tests and were waived as
+unobservable. Each was put to eqy, the mutated copy against the original RTL,
+comparing the unit from its ports (``dv/mutants/prove_equivalent.sh`` with the
+configuration in ``dv/mutants/eqy``). ``make mutants`` accepts a waiver that
+claims equivalence only when that proof passes in the same run.
+
+- The wide subtract's carry mutant (m23) is not equivalent. The mutated
+  carry also differs in a subtraction whose far sum loses its leading bit
+  while bits remain below the low rounding position. The operands
+  p = 0x076DC00000000001 and q = 0x0774801000000000 give 0x800003F5 against
+  0x800003F4 from the reference. The wide subtract test applies this vector
+  and kills the mutant, so the row is no longer waived.
+- The PSLVERR reset mutant (m24) is not equivalent either. PSLVERR differs
+  while reset is asserted, and, as the RTL reads, in an access phase that a
+  master holds through a reset of the unit. The specification states no
+  outcome for such an access, so no test can expect one. The eqy run on the
+  control unit did not finish within 10 minutes. The row stays waived, with
+  that reason.
