@@ -116,7 +116,9 @@ Results
      - proved
      - unbounded
 
-The counterexample of ``return`` ``resume`` is a design fault. The return
+``make formal`` passes 10 of the 11 tasks and takes 4 minutes with four
+tasks at a time. The counterexample of ``return`` ``resume`` is a design
+fault. The return
 unit judges a resume at its check stage, behind a two-entry skid buffer, and
 not in the cycle the resume is accepted. A resume sent before its candidate
 response was accepted, and held in the skid buffer while the shader accepts
