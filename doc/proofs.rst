@@ -29,7 +29,8 @@ Reductions
 - Slot, register and line numbers take a few values, enough for two requests
   to meet on one slot, register or line. The return unit and the scheduler
   run with 2 slots and the miss registers with 2 registers and 4 lines,
-  because 4 slots and 4 registers did not finish within the limit.
+  because the first runs with 4 slots and 4 registers did not finish within
+  the limit.
 - Progress tasks hold every ready input of the environment high and check a
   cycle bound. The other tasks leave every ready input free.
 - Each harness has a cover task that reaches, within 40 cycles, the events
