@@ -3,8 +3,9 @@
 # proved. A counterexample, an undecided proof, a tool error or a time-out
 # counts as a failure.
 set -uo pipefail
-cd "$(dirname "$0")"
-build=$(realpath -m "../../${BUILD:-build}/formal")
+cd "$(dirname "$0")/../.."
+build=$(realpath -m "${BUILD:-build}/formal")
+cd dv/formal
 jobs=${FORMAL_JOBS:-4}
 limit=${FORMAL_TIMEOUT:-600}
 mkdir -p "$build"
