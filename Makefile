@@ -26,6 +26,8 @@ include tools/tools.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/tb.mk
 -include dv/model/model.mk
+include dv/formal/formal.mk
+include tools/pnr.mk
 
 # The unit makefiles expand VERILATOR_FLAGS as they are read, the other two later.
 ifeq ($(COVERAGE),1)
@@ -33,7 +35,7 @@ UNIT_VERILATOR_FLAGS += $(COV_FLAGS)
 TB_VFLAGS += $(COV_FLAGS)
 endif
 
-.PHONY: ci lint test elab coverage formal mutants model synth pnr clean
+.PHONY: ci lint test elab coverage formal mutants model synth clean
 
 # CI
 # The checks run side by side, each into its own log, and the logs are shown
@@ -102,8 +104,10 @@ coverage:
 	  --plan doc/test_plan.rst || status=1; \
 	exit $$status
 
-formal pnr:
-	@echo "$@: not set up in this release, see the known issues in README.md"; exit 1
+# PROOFS
+formal: formal-proofs
+
+# LAYOUT (outside CI): pnr, gate-test and gate-reset come from the tools include.
 
 clean:
 	rm -rf $(BUILD)
