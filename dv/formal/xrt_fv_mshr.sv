@@ -6,6 +6,8 @@ module xrt_fv_mshr
 ) (
     input logic       clk,
     input logic [1:0] lookup_code,    // line number, four lines are enough to collide
+    input logic       lookup_record,  // instance record, one half of the line
+    input logic       lookup_half,
     input logic       alloc_want,
     input logic       inst_valid,
     input logic [1:0] inst_code,
@@ -77,11 +79,14 @@ module xrt_fv_mshr
   line_t                           start_line;
   logic                            start_error;
   logic                            start_inst;
+  logic                            start_record;
   logic       [BEATS_PER_LINE-1:0] fill_issued;
   beat_data_t [BEATS_PER_LINE-1:0] fill_data;
   logic                            ar_valid;
   logic       [        MSHR_W-1:0] ar_id;
   line_t                           ar_line;
+  logic                            ar_record;
+  logic                            ar_half;
   logic                            r_last;
   logic                            busy;
 
@@ -94,12 +99,15 @@ module xrt_fv_mshr
       .clk          (clk),
       .rst_n        (rst_n),
       .lookup_line  (lookup_line),
+      .lookup_record(lookup_record),
+      .lookup_half  (lookup_half),
       .cam_hit      (cam_hit),
       .cam_index    (cam_index),
       .free_any     (free_any),
       .free_index   (free_index),
       .free_count   (free_count),
       .alloc_valid  (alloc_valid),
+      .join_valid   (1'b0),
       .inst_valid   (inst_valid),
       .inst_index   (MSHR_W'(inst_code)),
       .start_valid  (start_valid),
@@ -107,6 +115,7 @@ module xrt_fv_mshr
       .start_line   (start_line),
       .start_error  (start_error),
       .start_inst   (start_inst),
+      .start_record (start_record),
       .start_take   (start_take),
       .walk_valid   (walk_valid),
       .walk_index   (MSHR_W'(walk_code)),
@@ -120,6 +129,8 @@ module xrt_fv_mshr
       .ar_ready     (ar_ready),
       .ar_id        (ar_id),
       .ar_line      (ar_line),
+      .ar_record    (ar_record),
+      .ar_half      (ar_half),
       .r_valid      (r_valid),
       .r_id         (MSHR_W'(r_code)),
       .r_data       ('0),
@@ -142,6 +153,8 @@ module xrt_fv_mshr
   logic [REGS-1:0][2:0] beats_h;  // beats still to come once the request is out
   logic [REGS-1:0] error_h;
   logic [REGS-1:0] inst_h;
+  logic [REGS-1:0] record_h;  // a record read of one half, two beats
+  logic [REGS-1:0] half_h;
   logic [AGE_W-1:0] ar_age_h[REGS];
   logic [AGE_W-1:0] start_age_h[REGS];
 
@@ -161,6 +174,8 @@ module xrt_fv_mshr
         beats_h[m] <= '0;
         error_h[m] <= 1'b0;
         inst_h[m] <= 1'b0;
+        record_h[m] <= 1'b0;
+        half_h[m] <= 1'b0;
         ar_age_h[m] <= '0;
         start_age_h[m] <= '0;
       end
@@ -172,13 +187,15 @@ module xrt_fv_mshr
           ar_due_h[m] <= 1'b1;
           error_h[m]  <= 1'b0;
           inst_h[m]   <= 1'b0;
+          record_h[m] <= lookup_record;
+          half_h[m]   <= lookup_half;
         end
         if (inst_valid && inst_code == 2'(m)) begin
           inst_h[m] <= 1'b1;
         end
         if (ar_take && ar_code == 2'(m)) begin
           ar_due_h[m] <= 1'b0;
-          beats_h[m]  <= 3'(BEATS_PER_LINE);
+          beats_h[m]  <= record_h[m] ? 3'(BEATS_PER_LINE / 2) : 3'(BEATS_PER_LINE);
         end
         if (r_valid && r_code == 2'(m)) begin
           beats_h[m] <= beats_h[m] - 3'd1;
@@ -266,13 +283,15 @@ module xrt_fv_mshr
   always_comb begin
     cam_ok = 1'b1;
     for (int m = 0; m < REGS; m++) begin
-      if (matching_h[m] && line_h[m] == lookup_code) begin
+      if (matching_h[m] && line_h[m] == lookup_code && record_h[m] == lookup_record
+          && (!lookup_record || half_h[m] == lookup_half)) begin
         cam_ok = cam_ok && cam_hit && cam_code == 2'(m);
       end
     end
     if (cam_hit) begin
       cam_ok = cam_ok && int'(cam_index) < REGS && matching_h[cam_code]
-          && line_h[cam_code] == lookup_code;
+          && line_h[cam_code] == lookup_code && record_h[cam_code] == lookup_record
+          && (!lookup_record || half_h[cam_code] == lookup_half);
     end
     cam_ok = cam_ok || !rst_n;
   end
@@ -300,7 +319,8 @@ module xrt_fv_mshr
   // One read request for each allocation, with its line
   logic ar_ok;
   assign ar_ok = !rst_n || !ar_take
-      || (int'(ar_id) < REGS && ar_due_h[ar_code] && ar_line == line_t'(line_h[ar_code]));
+      || (int'(ar_id) < REGS && ar_due_h[ar_code] && ar_line == line_t'(line_h[ar_code])
+      && ar_record == record_h[ar_code] && (!ar_record || ar_half == half_h[ar_code]));
   assert property (@(posedge clk) ar_ok);
 
   // A replay starts once per fill, after the last beat, with the burst's
@@ -308,6 +328,7 @@ module xrt_fv_mshr
   logic start_ok;
   assign start_ok = !rst_n || !start_take || (int'(start_index) < REGS
       && state_h[start_code] == REG_QUEUED && start_line == line_t'(line_h[start_code])
+      && start_record == record_h[start_code]
       && start_error == error_h[start_code] && start_inst == inst_h[start_code]);
   assert property (@(posedge clk) start_ok);
 
