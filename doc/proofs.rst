@@ -97,11 +97,12 @@ Results
      - abc pdr
      - proved
      - unbounded
-   * - The CAM reports exactly the register that still holds a line. A
+   * - The CAM reports exactly the register that still holds a line, or the
+       same half of an instance record line. A
        register is allocated again only after its burst, error or not, has
        ended at its last beat and its replay has released it. The free count
        equals the free registers. One read request leaves for each
-       allocation, with its line. A replay starts once per fill, after the
+       allocation, with its line and half. A replay starts once per fill, after the
        last beat, with the burst's error and waiter flags.
      - ``mshr`` ``order``
      - 2 registers, 4 lines
