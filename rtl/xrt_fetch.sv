@@ -139,7 +139,6 @@ module xrt_fetch
   logic [MSHR_W-1:0] start_index;
   line_t start_line;
   logic start_error;
-  logic start_inst;
   logic start_record;
   logic start_take;
   logic data_busy;
@@ -187,7 +186,6 @@ module xrt_fetch
       .start_index  (start_index),
       .start_line   (start_line),
       .start_error  (start_error),
-      .start_inst   (start_inst),
       .start_record (start_record),
       .start_take   (start_take),
       .walk_valid   (walk_mark_valid),
@@ -226,7 +224,6 @@ module xrt_fetch
       .start_index    (start_index),
       .start_line     (start_line),
       .start_error    (start_error),
-      .start_inst     (start_inst),
       .start_record   (start_record),
       .start_take     (start_take),
       .data_busy      (data_busy),

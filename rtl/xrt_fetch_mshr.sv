@@ -25,7 +25,6 @@ module xrt_fetch_mshr
     output logic       [        MSHR_W-1:0] start_index,
     output line_t                           start_line,
     output logic                            start_error,
-    output logic                            start_inst,
     output logic                            start_record,
     input  logic                            start_take,
     input  logic                            walk_valid,     // first delivery selected
@@ -217,7 +216,6 @@ module xrt_fetch_mshr
   assign start_index = round_robin(start_request, start_pointer);
   assign start_line = lines[start_index];
   assign start_error = error[start_index];
-  assign start_inst = has_inst[start_index];
   assign start_record = record[start_index];
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -17,7 +17,6 @@ module xrt_fetch_replay
     input  logic       [        MSHR_W-1:0] start_index,
     input  line_t                           start_line,
     input  logic                            start_error,
-    input  logic                            start_inst,
     input  logic                            start_record,
     output logic                            start_take,
     input  logic                            data_busy,        // S2 still writes the line
@@ -107,7 +106,6 @@ module xrt_fetch_replay
   slot_t walk_slot;  // next waiter to deliver
   line_t walk_line;
   logic walk_error;
-  logic walk_inst;
   logic walk_record;
   logic walk_first;
   logic walk_buffer;
@@ -115,7 +113,6 @@ module xrt_fetch_replay
   logic [MSHR_W-1:0] pending_index;
   line_t pending_line;
   logic pending_error;
-  logic pending_inst;
   logic pending_record;
   logic [BEATS_PER_LINE-1:0] issued;  // row read of the pending walk, else of the walk
   logic [BEATS_PER_LINE-1:0] landing;
@@ -175,12 +172,6 @@ module xrt_fetch_replay
     end
   end
 
-  // An instance waiter appended in the start cycle is not yet in the
-  // register's flag, so it is taken from the append as well.
-  logic inst_append;
-
-  assign inst_append = list_append && append_req.kind == FETCH_INST;
-
   always_ff @(posedge clk) begin
     if (start_walk) begin
       walk_index  <= start_index;
@@ -188,26 +179,20 @@ module xrt_fetch_replay
       walk_line   <= start_line;
       walk_error  <= start_error;
       walk_record <= start_record;
-      walk_inst   <= start_inst || (inst_append && append_index == start_index);
     end else if (walk_load) begin
       walk_index  <= pending_index;
       walk_slot   <= head[reg_index_t'(pending_index)];
       walk_line   <= pending_line;
       walk_error  <= pending_error;
       walk_record <= pending_record;
-      walk_inst   <= pending_inst || (inst_append && append_index == pending_index);
-    end else begin
-      if (deliver_take) walk_slot <= walk_next;
-      if (inst_append && append_index == walk_index) walk_inst <= 1'b1;
+    end else if (deliver_take) begin
+      walk_slot <= walk_next;
     end
     if (start_pending) begin
       pending_index  <= start_index;
       pending_line   <= start_line;
       pending_error  <= start_error;
       pending_record <= start_record;
-      pending_inst   <= start_inst || (inst_append && append_index == start_index);
-    end else if (inst_append && append_index == pending_index) begin
-      pending_inst <= 1'b1;
     end
   end
 
@@ -231,7 +216,11 @@ module xrt_fetch_replay
 
   assign current = waiter[slot_index_t'(walk_slot)];
   assign deliver_valid = walk_valid && (!walk_first || walk_error || pending_valid || issued == '1);
-  assign deliver_urgent = deliver_valid && (walk_inst || wait_count == 3'(StealWait));
+  // A walk with an instance waiter is started first, but its deliveries steal
+  // a pick only after four cycles like any other walk. Every record lookup
+  // misses, and urgent record deliveries held S1 often enough to cost more
+  // visits per cycle than the transition latency gained.
+  assign deliver_urgent = deliver_valid && wait_count == 3'(StealWait);
   assign deliver = '{
           slot: walk_slot,
           mode: current.mode,
