@@ -724,7 +724,7 @@ module tb_fetch;
       if (u_fetch.deliver_take && u_fetch.deliver_urgent && u_fetch.s1_valid) cover_steal++;
       if (u_fetch.deliver_take && u_fetch.same_line) cover_same_line++;
       if (u_fetch.deliver_take && u_fetch.u_replay.append_here) cover_append_forward++;
-      if (u_fetch.start_take && u_fetch.start_inst && !$onehot(u_fetch.u_mshr.queued))
+      if (u_fetch.start_take && u_fetch.u_mshr.has_inst[u_fetch.start_index] && !$onehot(u_fetch.u_mshr.queued))
         cover_inst_jump++;
       if (u_fetch.u_replay.overflow_push) cover_overflow++;
       if (u_fetch.overflow_take) cover_overflow_release++;
@@ -1132,12 +1132,18 @@ module tb_fetch;
           err_ready_force = 1;
         end
         "urgent_miss": begin
-          // Misses arrive while the instance waiters of a line are being
-          // delivered, and must go to the append stage beside them.
+          // Hits take the picks, so the deliveries to the record's four
+          // waiters wait until they steal, and misses arrive beside those
+          // urgent deliveries and must go to the append stage.
+          force_pick(line + 2 * sets, FETCH_NODE);
+          wait_idle(DrainLimit);
           for (int i = 0; i < 4; i++) force_pick(line, FETCH_INST);
           wait_last_beat(line);
           repeat (offset) @(posedge clk);
-          for (int i = 1; i <= 6; i++) force_pick(line + i, FETCH_NODE);
+          for (int i = 1; i <= 6; i++) begin
+            for (int h = 0; h < 5; h++) force_pick(line + 2 * sets, FETCH_NODE);
+            force_pick(line + i, FETCH_NODE);
+          end
         end
         "record_merge": begin
           // Both halves and the whole line at once: three reads. A record
