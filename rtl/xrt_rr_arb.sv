@@ -14,6 +14,7 @@ module xrt_rr_arb #(
   logic [N-1:0] mask;  // requesters at or above the priority pointer
   logic [N-1:0] masked_req;
   logic [N-1:0] candidates;
+  logic [N-1:0] candidates_below;
   logic found_any;
 
   // Bit i is set when x has a set bit below i. The prefix OR is written in
@@ -33,20 +34,22 @@ module xrt_rr_arb #(
     masked_req = req & mask;
     found_any = req != '0;
     candidates = (masked_req != '0) ? masked_req : req;
-    grant = candidates & ~set_below(candidates);
+    candidates_below = set_below(candidates);
+    grant = candidates & ~candidates_below;
     grant_index = '0;
     for (int i = 0; i < N; i++) begin
       grant_index = grant_index | (grant[i] ? INDEX_W'(i) : '0);
     end
   end
 
-  // The pointer moves past the grant. After the last requester the mask is
-  // empty, which picks from all requests as a pointer of zero would.
+  // The pointer moves past the grant, whose bits below are those of the
+  // candidates. After the last requester the mask is empty, which picks from
+  // all requests as a pointer of zero would.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask <= '1;
     end else if (advance && found_any) begin
-      mask <= set_below(grant);
+      mask <= candidates_below;
     end
   end
 
