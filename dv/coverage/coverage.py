@@ -26,24 +26,24 @@ def read_points(paths):
                 if "t" not in fields or "f" not in fields:
                     sys.exit(f"coverage: point without type or file at line {number} of {path}")
                 key = (fields["t"], fields["f"], fields.get("l", "0"), fields.get("n", "0"),
-                       fields.get("o", ""), fields.get("h", ""), fields.get("bin", ""))
+                       fields.get("o", ""), fields.get("h", ""), fields.get("S", ""))
                 points[key] += int(match.group(2))
     return points
 
 
-def read_exclusions(path):
-    excluded = {}
+def read_listed(path, pattern):
+    """Returns {key: reason} for the lines of a list of FILE:LINE or known-issue keys."""
+    listed = {}
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            where, _, reason = line.partition(" ")
-            file_name, _, line_no = where.rpartition(":")
-            if not file_name or not line_no.isdigit() or not reason.strip():
-                sys.exit(f"coverage: exclusion {number} needs FILE:LINE and a reason")
-            excluded[(file_name, line_no)] = reason.strip()
-    return excluded
+            key, _, reason = line.partition(" ")
+            if not re.fullmatch(pattern, key) or not reason.strip():
+                sys.exit(f"coverage: line {number} of {path} needs a key and a reason")
+            listed[key] = reason.strip()
+    return listed
 
 
 def main():
@@ -51,6 +51,8 @@ def main():
     parser.add_argument("--dir", action="append", required=True, help="folder of coverage data files")
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--plan", required=True)
+    parser.add_argument("--known", help="known-issues list, keys target:NAME and cover:NAME")
+    parser.add_argument("--missed", help="file to list every point not reached")
     parser.add_argument("--goal", type=float, default=90.0)
     args = parser.parse_args()
 
@@ -58,82 +60,123 @@ def main():
     if not files:
         sys.exit("coverage: no coverage data files, did the tests run with COVERAGE=1?")
     points = read_points(files)
-    excluded = read_exclusions(args.exclude)
+    excluded = read_listed(args.exclude, r".+:\d+")
+    known = {}
+    if args.known:
+        known = {key: reason for key, reason in read_listed(args.known, r"\w+:\S+").items()
+                 if key.startswith(("target:", "cover:"))}
+    applied = []
+    failed = False
 
-    # Line and branch points of the shipped RTL; the macro models stand in for PDK parts.
-    per_file = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    # LINE AND BRANCH POINTS
+    # A point is one source location of rtl/ summed over instances and runs. The
+    # macro models stand in for PDK parts and are left out.
     merged = collections.Counter()
-    for (kind, file_name, line, column, other, _, _), count in points.items():
+    spans = {}
+    for (kind, file_name, line, column, other, _, span), count in points.items():
         if kind in ("line", "branch") and file_name.startswith("rtl/") \
                 and not file_name.startswith("rtl/macros/"):
-            merged[(kind, file_name, line, column, other)] += count
-    reached_exclusions = []
+            merged[(kind, file_name, int(line), int(column), other)] += count
+            spans[(kind, file_name, int(line), int(column), other)] = span
+    per_file = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
     used_exclusions = set()
-    for (kind, file_name, line, _, _), count in merged.items():
-        if (file_name, line) in excluded:
-            used_exclusions.add((file_name, line))
+    reached_exclusions = set()
+    missed = []
+    for point, count in sorted(merged.items()):
+        kind, file_name, line = point[:3]
+        where = f"{file_name}:{line}"
+        if where in excluded:
+            used_exclusions.add(where)
             if count:
-                reached_exclusions.append(f"{file_name}:{line}")
+                reached_exclusions.add(where)
             continue
         per_file[file_name][kind][1] += 1
         per_file[file_name][kind][0] += count > 0
+        if not count:
+            missed.append(f"{where} {kind} {point[4]} column {point[3]} lines {spans[point] or line}")
+
+    def percent(hit, total):
+        return f"{100.0 * hit / total:5.1f}%" if total else "    -"
 
     totals = {"line": [0, 0], "branch": [0, 0]}
-    print(f"{'file':40} {'lines':>14} {'branches':>14}")
+    print(f"{'file':32} {'lines':>18} {'branches':>18}")
     for file_name in sorted(per_file):
         row = per_file[file_name]
+        cells = []
         for kind in totals:
-            totals[kind][0] += row[kind][0]
-            totals[kind][1] += row[kind][1]
-        cells = [f"{hit}/{total}" for hit, total in (row["line"], row["branch"])]
-        print(f"{file_name:40} {cells[0]:>14} {cells[1]:>14}")
+            hit, total = row[kind]
+            totals[kind][0] += hit
+            totals[kind][1] += total
+            cells.append(f"{hit}/{total} {percent(hit, total)}")
+        print(f"{file_name:32} {cells[0]:>18} {cells[1]:>18}")
+    if args.missed:
+        with open(args.missed, "w", encoding="utf-8") as handle:
+            handle.write("".join(f"{item}\n" for item in missed))
 
-    failed = False
     for kind, (hit, total) in totals.items():
         if total == 0:
             print(f"coverage: no {kind} points in rtl/")
             failed = True
             continue
-        percent = 100.0 * hit / total
-        state = "met" if percent >= args.goal else "MISSED"
-        failed |= percent < args.goal
-        print(f"{kind} coverage {percent:.1f}% ({hit} of {total}), goal {args.goal:.0f}%: {state}")
+        value = 100.0 * hit / total
+        state = "met"
+        if value < args.goal:
+            state = "MISSED"
+            if f"target:{kind}_coverage" in known:
+                state = "missed, known issue"
+                applied.append(f"target:{kind}_coverage")
+            else:
+                failed = True
+        print(f"{kind} coverage {value:.1f}% ({hit} of {total}), goal {args.goal:.0f}%: {state}")
     print(f"{len(used_exclusions)} excluded lines, each with its reason in the exclusion list")
     for where in sorted(set(excluded) - used_exclusions):
-        print(f"coverage: exclusion {where[0]}:{where[1]} names no coverage point")
+        print(f"coverage: exclusion {where} names no coverage point")
         failed = True
-    for where in reached_exclusions:
+    for where in sorted(reached_exclusions):
         print(f"coverage: excluded line {where} was reached, so its reason is wrong")
         failed = True
 
-    # Cover points named in the test plan
+    # COVER POINTS OF THE TEST PLAN
+    # A cover property is found by its name, a covergroup name by each of its bins.
     with open(args.plan, encoding="utf-8") as handle:
         names = sorted(set(PLAN_NAME.findall(handle.read())))
     if not names:
         print("coverage: the test plan names no cover point")
         failed = True
-    counts = collections.Counter()
-    found = set()
+    properties = collections.Counter()
+    bins = collections.Counter()
     for (kind, _, _, _, other, hierarchy, _), count in points.items():
-        for name in names:
-            if (kind == "user" and other == name) or \
-               (kind == "covergroup" and (hierarchy == name or hierarchy.startswith(name + "."))):
-                found.add(name)
-                if count == 0 and kind == "covergroup":
-                    counts[name + " (bin " + hierarchy + ")"] += 0
-                counts[name] += count
-    unhit = 0
+        if kind == "user":
+            properties[other] += count
+        elif kind == "covergroup":
+            bins[hierarchy] += count
+    hit_names = 0
     for name in names:
-        if name not in found:
+        found = {bin_name: count for bin_name, count in bins.items()
+                 if bin_name == name or bin_name.startswith(name + ".")}
+        if name in properties:
+            found[name] = properties[name]
+        if not found:
             print(f"cover point {name}: NOT FOUND in the coverage data")
-            unhit += 1
+            failed = True
             continue
-        empty_bins = [key for key in counts if key.startswith(name + " (bin ")]
-        if counts[name] == 0 or empty_bins:
-            print(f"cover point {name}: NOT HIT {' '.join(empty_bins)}")
-            unhit += 1
-    print(f"cover points: {len(names) - unhit} of {len(names)} hit")
-    failed |= unhit > 0
+        empty = sorted(bin_name for bin_name, count in found.items() if count == 0)
+        if not empty:
+            hit_names += 1
+            continue
+        keys = [f"cover:{name}"] + [f"cover:{bin_name}" for bin_name in empty]
+        if keys[0] in known or all(key in known for key in keys[1:]):
+            print(f"cover point {name}: not hit, known issue ({' '.join(empty)})")
+            applied.extend(key for key in keys if key in known)
+        else:
+            print(f"cover point {name}: NOT HIT ({' '.join(empty)})")
+            failed = True
+    print(f"cover points: {hit_names} of {len(names)} named in the test plan hit")
+
+    if applied:
+        print("Known issues:")
+        for key in applied:
+            print(f"  {key} {known[key]}")
     sys.exit(1 if failed else 0)
 
 
