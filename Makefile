@@ -99,7 +99,7 @@ coverage:
 	@status=0; \
 	XRT_COV_DIR=$(abspath $(COV_BUILD)/dat) $(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COV_BUILD) || status=1; \
 	python3 dv/coverage/coverage.py --dir $(COV_BUILD)/dat --dir $(COV_BUILD)/tb --exclude dv/coverage/exclusions.txt \
-	  --plan doc/test_plan.rst || status=1; \
+	  --plan doc/test_plan.rst --known dv/tests/known_issues.txt --missed $(COV_BUILD)/missed.txt || status=1; \
 	exit $$status
 
 formal pnr:
