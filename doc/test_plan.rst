@@ -192,3 +192,79 @@ the testbench.
   replayed (node fetch).
 - The express order of the scheduler full, with a BLAS entry or exit going to
   the age order (scheduler).
+
+Coverage
+--------
+
+``make coverage`` runs every test of ``make test`` with the simulator's line
+and branch coverage and the cover points compiled in, merges the coverage
+data of the unit and top-level runs, and checks it against three goals:
+
+- At least 90% of the line points and 90% of the branch points of ``rtl/``
+  are reached. The files in ``rtl/macros/`` are left out because they are
+  simulation models of PDK macros.
+- Every cover point named in this plan is hit. A covergroup or coverpoint
+  name needs every one of its bins.
+- Every exclusion names an existing point that was never reached.
+
+A line point is a block of statements or one arm of an ``if`` or ``case``,
+and a branch point is one side of an ``if`` without a block or of a
+conditional operator. Each point is one place in the source, summed over
+every instance and every run. Note that the simulator gives no points to
+functions declared in a package, so the functions of ``xrt_pkg``,
+``xrt_fp_pkg`` and ``xrt_trav_pkg`` are not measured here. Their own unit
+tests check them.
+
+A missed goal or an unhit cover point fails the run unless the known-issues
+list names it as ``target:line_coverage``, ``target:branch_coverage`` or
+``cover:NAME``. The run then prints it as a known issue. Every point not
+reached is listed in ``build/cov/missed.txt`` with its kind and source lines.
+
+Design cover points in the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The design's own cover properties sit at the end of their modules. Each is
+counted in every run that contains its module, unit and top level alike.
+
+==================================  ================  ==============================================
+Cover point                         Module            Event
+==================================  ================  ==============================================
+``c_merge_waiting_ar``              xrt_fetch_mshr    same-line miss merged before its read issues
+``c_merge_read_outstanding``        xrt_fetch_mshr    merged while the burst is in flight
+``c_merge_beats_arrived``           xrt_fetch_mshr    merged after the beats arrived
+``c_merge_queued``                  xrt_fetch_mshr    merged while the line waits to be replayed
+``c_merge_walk_starting``           xrt_fetch_mshr    merged as the replay walk starts
+``c_record_merge``                  xrt_fetch_mshr    instance record miss merged
+``c_error_beat_0``                  xrt_fetch_mshr    node line read error on beat 0
+``c_error_beat_1``                  xrt_fetch_mshr    node line read error on beat 1
+``c_error_beat_2``                  xrt_fetch_mshr    node line read error on beat 2
+``c_error_beat_3``                  xrt_fetch_mshr    node line read error on beat 3
+``c_record_error_beat_0``           xrt_fetch_mshr    record read error on beat 0
+``c_record_error_beat_1``           xrt_fetch_mshr    record read error on beat 1
+``c_merge_held_at_first_delivery``  xrt_fetch         same-line lookup held at the first delivery
+``c_miss_beside_urgent``            xrt_fetch         miss goes to the append stage beside an urgent
+                                                      delivery
+``c_record_hold``                   xrt_fetch         record delivery held by the line buffer
+``c_record_hit``                    xrt_fetch         instance record hit in the cache
+``c_record_second_delivery``        xrt_fetch_replay  second delivery of one record line
+``c_record_append_at_last``         xrt_fetch_replay  record waiter appended at the last replay
+``c_express_order_full``            xrt_sched         express order full, entries go to the age
+                                                      order
+``c_turn_over_express``             xrt_sched         starvation turn while express entries wait
+``c_fill_waits_for_b``              xrt_stack_slots   fill waits for its spill's write response
+``c_spill_during_fill``             xrt_stack         spill and fill of one ray in flight together
+``c_refill_dropped``                xrt_stack         background refill dropped at its landing
+==================================  ================  ==============================================
+
+Results
+~~~~~~~
+
+RESULTS
+
+Exclusions
+~~~~~~~~~~
+
+The exclusion list holds one line of ``rtl/`` per entry with the reason it
+cannot be reached.
+
+EXCLUSIONS
