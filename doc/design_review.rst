@@ -176,3 +176,17 @@ that covers it now. A row whose test has not landed says so.
        while a read of that half is outstanding.
      - fetch unit test ``record_merge`` (both halves and the whole line of one
        line at once); protocol model ``xrt_fetch_pipe_records``
+   * - Instance records are read as their half and never cached, so every
+       record lookup misses. Each delivery of a record walk stole a pick at
+       once and held S1, and the benchmark came to 0.783 visits per cycle.
+     - high
+     - A walk with an instance waiter still starts first, but its deliveries
+       take the first S2 slot that a miss leaves empty and steal a pick only
+       after four cycles, like any other walk. With S1 idle the record
+       latency is unchanged. With a hit at S1 in every cycle the first
+       delivery waits up to four cycles more, and each later waiter of the
+       record comes up to five cycles after the one before it.
+     - top-level case ``latency`` (at most 40 cycles, measured 35);
+       ``make bench`` (0.826 visits per cycle, loaded instance latency
+       median 41 cycles against 38 before); no fetch unit test covers the
+       new rule yet
