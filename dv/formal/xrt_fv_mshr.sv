@@ -78,7 +78,6 @@ module xrt_fv_mshr
   logic       [        MSHR_W-1:0] start_index;
   line_t                           start_line;
   logic                            start_error;
-  logic                            start_inst;
   logic                            start_record;
   logic       [BEATS_PER_LINE-1:0] fill_issued;
   beat_data_t [BEATS_PER_LINE-1:0] fill_data;
@@ -114,7 +113,6 @@ module xrt_fv_mshr
       .start_index  (start_index),
       .start_line   (start_line),
       .start_error  (start_error),
-      .start_inst   (start_inst),
       .start_record (start_record),
       .start_take   (start_take),
       .walk_valid   (walk_valid),
@@ -324,12 +322,12 @@ module xrt_fv_mshr
   assert property (@(posedge clk) ar_ok);
 
   // A replay starts once per fill, after the last beat, with the burst's
-  // error and waiter flags
+  // error flag
   logic start_ok;
   assign start_ok = !rst_n || !start_take || (int'(start_index) < REGS
       && state_h[start_code] == REG_QUEUED && start_line == line_t'(line_h[start_code])
       && start_record == record_h[start_code]
-      && start_error == error_h[start_code] && start_inst == inst_h[start_code]);
+      && start_error == error_h[start_code]);
   assert property (@(posedge clk) start_ok);
 
 `ifdef FV_PROGRESS
@@ -346,7 +344,7 @@ module xrt_fv_mshr
 
 `ifdef FV_COVER
   // REACHABILITY
-  cover property (@(posedge clk) rst_n && start_take && start_error && start_inst);
+  cover property (@(posedge clk) rst_n && start_take && start_error && inst_h[start_code]);
   cover property (@(posedge clk) rst_n && cam_hit && state_h[cam_code] == REG_STARTED);
   cover property (@(posedge clk) rst_n && r_valid && r_error && !r_last);
   cover property (@(posedge clk) rst_n && free_count == '0);
