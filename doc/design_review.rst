@@ -47,9 +47,10 @@ that covers it now. A row whose test has not landed says so.
        transform about 70 cycles after its last beat.
      - medium
      - Miss registers with an instance waiter go to the head of the replay
-       queue and steal a pick at once, and transform results go first into
-       traversal control.
-     - fetch unit tests ``inst_jump``, ``inst_start``; top-level case ``latency`` (at most 40 cycles, measured 34)
+       queue, and transform results go first into traversal control. Their
+       deliveries first stole a pick at once, which the last row of this
+       table changed.
+     - fetch unit tests ``inst_jump``, ``inst_start``; top-level case ``latency`` (at most 40 cycles)
    * - Slot 5 ends after "end", a new ray takes slot 5 and sends a candidate,
        and a duplicate "end" for the old ray commits the new ray's candidate.
      - high
@@ -188,5 +189,5 @@ that covers it now. A row whose test has not landed says so.
        record comes up to five cycles after the one before it.
      - top-level case ``latency`` (at most 40 cycles, measured 35);
        ``make bench`` (0.826 visits per cycle, loaded instance latency
-       median 41 cycles against 38 before); no fetch unit test covers the
-       new rule yet
+       median 41 cycles against 38 before); fetch unit test ``urgent_miss``
+       (hits hold the picks, so record deliveries wait until they steal)

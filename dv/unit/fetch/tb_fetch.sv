@@ -975,9 +975,10 @@ module tb_fetch;
   endfunction
 
   // An instance waiter whose append lands in the cycle its record register
-  // starts the walk must be delivered by that walk, which steals picks. Hits
-  // fill every pick, and the waiter is last of four, so each delivery
-  // without a steal would wait four cycles.
+  // starts the walk must be delivered by that walk. Hits fill every pick, so
+  // each delivery waits four cycles before it steals one, and the line's
+  // first delivery must reach the transform within 14 cycles of its last
+  // beat.
   task automatic run_inst_start();
     int hits;
     int line;
