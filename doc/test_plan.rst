@@ -207,10 +207,10 @@ data of the unit and top-level runs, and checks it against three goals:
   name needs every one of its bins.
 - Every exclusion names an existing point that was never reached.
 
-A line point is a block of statements or one arm of an ``if`` or ``case``,
-and a branch point is one side of an ``if`` without a block or of a
-conditional operator. Each point is one place in the source, summed over
-every instance and every run. Note that the simulator gives no points to
+The simulator places a point on every block of statements and on every arm
+of an ``if``, ``case`` or conditional operator, and classes each as a line
+or a branch point. Each point is one place in the source, summed over every
+instance and every run. Note that the simulator gives no points to
 functions declared in a package, so the functions of ``xrt_pkg``,
 ``xrt_fp_pkg`` and ``xrt_trav_pkg`` are not measured here. Their own unit
 tests check them.
@@ -259,7 +259,52 @@ Cover point                         Module            Event
 Results
 ~~~~~~~
 
-RESULTS
+The check of ``make coverage`` gave these figures over the instrumented
+runs of every unit test and every top-level case of ``make test``, all of
+which passed.
+
+=============  ====================  ====
+Measure        Reached               Goal
+=============  ====================  ====
+line points    97.2% (697 of 717)    90%
+branch points  99.2% (917 of 924)    90%
+cover points   51 of 51              all
+=============  ====================  ====
+
+Every file of ``rtl/`` reaches 100% of both kinds except the following.
+
+==================  ==============  ==============
+File                Line points     Branch points
+==================  ==============  ==============
+xrt_ctrl.sv         48 of 52        55 of 56
+xrt_intake.sv       36 of 42        33 of 34
+xrt_sched.sv        26 of 26        63 of 64
+xrt_stack.sv        45 of 45        81 of 84
+xrt_stack_slots.sv  23 of 24        36 of 36
+xrt_tri_tester.sv   16 of 19        4 of 4
+xrt_xform.sv        23 of 29        17 of 18
+==================  ==============  ==============
+
+Most of the points not reached are arms that end in ``return`` inside a
+function (``is_mapped`` and ``is_idle_only`` in ``xrt_ctrl``,
+``major_axis`` and the component pickers of ``xrt_intake`` and
+``xrt_xform``, ``pick_axis`` of ``xrt_tri_tester``, ``block_live`` of
+``xrt_stack``). The simulator does not count an arm that ends in
+``return``, even when it runs, so these show as missed. They are not
+excluded, because they are reachable. Written with a result variable
+instead of ``return``, they would be counted.
+
+The others are:
+
+- ``xrt_sched.sv:536``, the gap counter held at its limit. It needs a
+  queued ray with no pick on offer for eight cycles in a row, which no test
+  produced.
+- ``xrt_stack.sv:369``, a fill landing for a block that is no longer live,
+  because its ray popped below the block while the read was in flight.
+  It is reachable, but no test produced it.
+- ``xrt_stack.sv:800`` and ``xrt_stack_slots.sv:153``, a spill write whose
+  block lies outside the window. The scene generator always places the
+  spill area inside the window, so no case can reach them yet.
 
 Exclusions
 ~~~~~~~~~~
@@ -267,4 +312,11 @@ Exclusions
 The exclusion list holds one line of ``rtl/`` per entry with the reason it
 cannot be reached.
 
-EXCLUSIONS
+==========================  ====================================================
+Line                        Reason
+==========================  ====================================================
+``xrt_fp_rcp.sv:99``        default arm of the seed table, whose case lists all
+                            64 values of the index
+``xrt_trav_decide.sv:275``  default arm of the action case, which lists all
+                            seven actions
+==========================  ====================================================
