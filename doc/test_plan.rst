@@ -296,9 +296,10 @@ instead of ``return``, they would be counted.
 
 The others are:
 
-- ``xrt_sched.sv:536``, the gap counter held at its limit. It needs a
-  queued ray with no pick on offer for eight cycles in a row, which no test
-  produced.
+- ``xrt_sched.sv:536``, the saturation of the gap counter of an assertion
+  at seven. The assertion beside it fails at four, so a passing run never
+  gets there. It stays in the figures because the exclusion list works by
+  line, and the counting arm on the same line is reached.
 - ``xrt_stack.sv:369``, a fill landing for a block that is no longer live,
   because its ray popped below the block while the read was in flight.
   It is reachable, but no test produced it.
