@@ -212,8 +212,8 @@ of an ``if``, ``case`` or conditional operator, and classes each as a line
 or a branch point. Each point is one place in the source, summed over every
 instance and every run. Note that the simulator gives no points to
 functions declared in a package, so the functions of ``xrt_pkg``,
-``xrt_fp_pkg`` and ``xrt_trav_pkg`` are not measured here. Their own unit
-tests check them.
+``xrt_fp_pkg`` and ``xrt_trav_pkg`` are not measured here. Of these, only
+``xrt_fp_pkg`` has a unit test of its own.
 
 A missed goal or an unhit cover point fails the run unless the known-issues
 list names it as ``target:line_coverage``, ``target:branch_coverage`` or
