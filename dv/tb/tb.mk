@@ -54,7 +54,7 @@ test-top: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_ref_test
 	TB_COVER_CHECK=1 sh dv/tb/run_top.sh $(TB_BUILD) $(TB_KNOWN) $(TB_CASES) $(TB_TARGET_CASES)
 
 bench: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_cache_sim
-	$(TB_BUILD)/xrt_cache_sim --mshr=128 --loop=100 $(TB_CASES_DIR)/bench.cfg
+	$(TB_BUILD)/xrt_cache_sim --inst=none --inst-half --mshr=128 --loop=100 $(TB_CASES_DIR)/bench.cfg
 	sh dv/tb/run_top.sh $(TB_BUILD) $(TB_KNOWN) $(TB_BENCH)
 	grep '^READS' $(TB_BUILD)/bench.log
 
