@@ -108,7 +108,7 @@ gate-test: $(GATE_NETLIST)
 	$(MAKE) --no-print-directory $(TB_BUILD)/xrt_ref_test
 	$(TB_BUILD)/xrt_ref_test dv/tests/cases/$(GATE_CASE).cfg
 	seed=$$(sed -n 's/^seed *= *//p' dv/tests/cases/$(GATE_CASE).cfg); start=$$(date +%s); \
-	timeout $(GATE_TIMEOUT) $(POPPY_GATE) -D XRT_GATE_NETLIST $(TB_SV) $(TB_REF_SRC) dv/tb/xrt_tb_dpi.c -Idv/ref \
+	timeout $(GATE_TIMEOUT) $(POPPY_GATE) -D XRT_GATE_NETLIST $(filter-out dv/tb/tb_reads.sv,$(TB_SV)) $(TB_REF_SRC) dv/tb/xrt_tb_dpi.c -Idv/ref \
 	  --top tb_top --seed $$seed +case=dv/tests/cases/$(GATE_CASE).cfg > $(GATE_DIR)/$(GATE_CASE).log 2>&1; \
 	code=$$?; echo "$(GATE_CASE): $$(( $$(date +%s) - start )) s, exit $$code"; \
 	grep -E '^cycles|^MEASURE' $(GATE_DIR)/$(GATE_CASE).log; \
