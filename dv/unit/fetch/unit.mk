@@ -11,6 +11,8 @@ FETCH_SMALL_TESTS := random stress errors overflow invalidate reset steal inst_j
 	record_append record_hold record_error
 FETCH_DEFAULT_TESTS := random stress errors overflow steal inst_jump inst_start install
 FETCH_SEEDS ?= 1 2 3
+# With FAIL_FAST set the target stops at its first failing run (the mutant runs)
+FAIL_FAST ?=
 # Four-state runs from an unknown start, shorter
 FETCH_FOUR_STATE_TESTS := stress errors install reset inst_jump
 
@@ -31,17 +33,17 @@ test-fetch: $(FETCH_DIR)/small/Vtb_fetch $(FETCH_DIR)/default/Vtb_fetch
 	for t in $(FETCH_SMALL_TESTS); do for s in $(FETCH_SEEDS); do \
 	  if $(FETCH_DIR)/small/Vtb_fetch +test=$$t +verilator+seed+$$s +verilator+rand+reset+2 \
 	    > $(FETCH_DIR)/small_$${t}_$${s}.log 2>&1; then echo "fetch small $$t seed $$s: pass"; \
-	  else echo "fetch small $$t seed $$s: FAIL, see $(FETCH_DIR)/small_$${t}_$${s}.log"; fail=1; fi; \
+	  else echo "fetch small $$t seed $$s: FAIL, see $(FETCH_DIR)/small_$${t}_$${s}.log"; fail=1; [ -z "$(FAIL_FAST)" ] || exit 1; fi; \
 	done; done; \
 	for t in $(FETCH_DEFAULT_TESTS); do \
 	  if $(FETCH_DIR)/default/Vtb_fetch +test=$$t +verilator+seed+1 +verilator+rand+reset+2 \
 	    > $(FETCH_DIR)/default_$${t}.log 2>&1; then echo "fetch default $$t: pass"; \
-	  else echo "fetch default $$t: FAIL, see $(FETCH_DIR)/default_$${t}.log"; fail=1; fi; \
+	  else echo "fetch default $$t: FAIL, see $(FETCH_DIR)/default_$${t}.log"; fail=1; [ -z "$(FAIL_FAST)" ] || exit 1; fi; \
 	done; \
 	for t in $(FETCH_FOUR_STATE_TESTS); do \
 	  if $(POPPY_SIM) $(FETCH_RAMS) $(FETCH_RTL) $(FETCH_TB) --top tb_fetch --seed 1 +test=$$t +picks=5000 \
 	    > $(FETCH_DIR)/four_state_$${t}.log 2>&1 && grep -q PASSED $(FETCH_DIR)/four_state_$${t}.log; \
 	  then echo "fetch four-state $$t: pass"; \
-	  else echo "fetch four-state $$t: FAIL, see $(FETCH_DIR)/four_state_$${t}.log"; fail=1; fi; \
+	  else echo "fetch four-state $$t: FAIL, see $(FETCH_DIR)/four_state_$${t}.log"; fail=1; [ -z "$(FAIL_FAST)" ] || exit 1; fi; \
 	done; \
 	exit $$fail
