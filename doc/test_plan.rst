@@ -40,6 +40,7 @@ malformed_mix       10% malformed rays among good ones
 deep_stack          stacks past the on-chip ring, with a read error
 latency             a few rays at a time, latency of BLAS entry and exit
 spill_write_error   spill write errors beside node read errors of other rays
+spill_write_late    spill write errors with late write responses, some after the final response
 stack_fill_error    error responses on stack fill reads
 bench               4,096 random rays against 1,024 instances
 bench_malformed     the benchmark with 10% malformed rays
@@ -131,8 +132,8 @@ port: ``hit``, ``miss``, ``bad_origin``, ``bad_direction``,
 Event                              Cover point                                   Case
 =================================  ============================================  =================
 spill write error ends its ray     ``cg_model.cp_event.write_error_end``         spill_write_error
-spill write error only logged      ``cg_model.cp_event.write_error_log``         spill_write_error
-spill write error after its ray's  ``cg_model.cp_event.write_error_after_end``   spill_write_error
+spill write error only logged      ``cg_model.cp_event.write_error_log``         spill_write_late
+spill write error after its ray's  ``cg_model.cp_event.write_error_after_end``   spill_write_late
 final response
 fill read error ends its ray       ``cg_model.cp_event.fill_error_end``          stack_fill_error
 fill read error only logged        ``cg_model.cp_event.fill_error_log``          stack_fill_error

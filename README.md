@@ -33,11 +33,14 @@ Test command: `make ci`
   directions, bad intervals, contradictory flags and zero masks, and retires
   bad rays at once with their status. It computes the reciprocal direction
   correctly rounded and the shear constants of the watertight triangle test.
-- The scheduler picks one ready ray a cycle by age class, with an express lane
-  for BLAS entry and exit and a starvation slot every 16th pick.
+- The scheduler picks one ready ray a cycle. BLAS entries and exits wait in
+  an express order ahead of the age classes and are picked in the order they
+  were made ready, with a starvation turn every 16th pick for the rest.
 - The node cache holds 32 KB in four ways of 128-byte lines, with 128 miss
   registers that merge same-line misses, out-of-order AXI IDs, replay of
   filled lines to every waiter, and a window check before any request.
+  Instance records are read as their own 64-byte half and served from the
+  fill buffer without taking a cache line.
 - The box pipeline tests four children a cycle in an extended format that
   neither overflows nor underflows, widens each interval by 2^-20 and sorts hit
   children by entry distance.
@@ -49,25 +52,33 @@ Test command: `make ci`
 - Traversal control commits hits, hands non-opaque and procedural candidates
   to the shader, and ends rays on visit limit, window, nested instance, AXI
   error and stack overflow without affecting other rays.
+- The stack manager keeps 16 entries a ray on chip, spills and fills eight at
+  a time, and refills the TLAS top in the background.
 - APB4 registers for the window, visit limit, error counters, error log and
   performance counters.
 
 The interface is specified in `doc/interface.rst`. The design review table is
-`doc/design_review.rst` and the protocol models are described in
-`doc/protocol_models.rst`. Tool versions and which tool runs each step are in
-`tools/README.rst`.
+`doc/design_review.rst`, the protocol models are described in
+`doc/protocol_models.rst`, the test plan with its cover points and coverage
+in `doc/test_plan.rst`, and the proofs in `doc/proofs.rst`. Tool versions and
+which tool runs each step are in `tools/README.rst`.
 
 ## Make targets
 
 | target | what it runs |
 | --- | --- |
 | `lint` | Verilator -Wall and slang on the shipped file list |
-| `test` | every unit test and the top-level tests, closing with `N passed, M failed` |
+| `test` | every unit test and the top-level cases, including the benchmark runs, closing with `N passed, M failed` and the targets |
 | `elab` | structural checks: no latch, loop, undriven or multiply driven net |
-| `mutants` | the active rows of the mutant table, each against its test |
+| `coverage` | `test` with line, branch and cover point coverage, checked against 90% and the test plan |
+| `formal` | the proofs at small sizes |
+| `mutants` | the mutant table, each row against its test |
+| `ci` | lint, elab, coverage (which runs test), formal and mutants side by side |
+| `bench` | the benchmark runs and the cache model with the read breakdown |
 | `model` | the Murphi protocol models (outside CI) |
-| `synth` | synthesis and timing at the slow corner (outside CI) |
-| `ci` | lint, test, elab and mutants |
+| `synth` | synthesis and timing of the whole top at the slow corner (outside CI) |
+| `pnr` | synthesis, layout and netlist equivalence of each unit (outside CI) |
+| `gate-test`, `gate-reset` | the synthesized whole top in four-state simulation (outside CI) |
 
 ## Measured results
 
@@ -76,62 +87,115 @@ customer's requirements.
 
 | measurement | result | target | make target |
 | --- | --- | --- | --- |
-| node visits per cycle, 4,096 random rays, 1,024 instances | 0.745 | at least 0.8, **missed** | `bench` |
-| good-ray throughput with 10% malformed rays | 16.23 against 15.70 good rays per 1,000 cycles | loss at most 10% | `bench` |
-| node visits per cycle, single BLAS (information) | 0.464 | none | `bench` |
-| cache hit rate on the benchmark traces (cache model) | 71.6%, ceiling 0.88 visits per cycle | 68.75% for 0.8 | `bench` |
-| instance record to first BLAS lookup, no load | at most 34 cycles | at most 40 | `test` (case `latency`) |
-| BLAS exit to next TLAS lookup, no load | 3 cycles | at most 4 | `test` (case `latency`) |
-| the same two under the benchmark's load | mean 36.4 and 4.8, maximum 619 and 685 | reported only | `bench` |
-| top-level cases, bit-exact against the reference model | 17 of 17 pass | all | `test` |
-| mutants (30 deliberate one-line faults, each against its test) | 28 killed, 2 waived with reasons | at most 2 waived | `mutants` |
-| timing at the ASAP7 slow corner, whole top flattened | missed by 494 ps (synthesis estimate) | 2.604 ns | `synth` |
-| timing of each unit alone (fetch, traversal control, stack) | slack 1, 7 and 64 ps | 2.604 ns | `synth SYNTH_TOP=<unit>` |
+| node visits per cycle, 4,096 random rays, 1,024 instances | 0.827 | at least 0.8, met | `test` (case `bench`), `bench` |
+| good-ray throughput with 10% malformed rays | 17.78 against 17.44 good rays per 1,000 cycles (ratio 1.019) | loss at most 10%, met | `test` (case `bench_malformed`) |
+| node visits per cycle, single BLAS (information) | 0.462 | none | `bench` |
+| instance record to first BLAS lookup, no load | at most 36 cycles | at most 40, met | `test` (case `latency`) |
+| BLAS exit to next TLAS lookup, no load | 3 cycles | at most 4, met | `test` (case `latency`) |
+| the same two under the benchmark's load | entry: median 41, 99th percentile 65, maximum 184; exit: median 5, 99th percentile 8, maximum 23 | reported, see known issues | `test` (case `bench`) |
+| top-level cases, bit-exact against the reference model | 21 of 21 in the last full run; `spill_write_late`, added after it, passes alone | all | `test` |
+| line and branch coverage of `rtl/` | 97.2% of line points, 99.2% of branch points | 90% each, met | `coverage` |
+| cover points of the test plan | 49 of 51 in the last full run; the other two are hit by `spill_write_late`, run alone | all | `coverage` |
+| proofs at small sizes | 11 of 11 tasks proved unbounded (2 slots, 2 miss registers) | all | `formal` |
+| mutants (30 deliberate one-line faults, each against its test) | 29 killed, 1 waived with its reason | at most 2 waived | `mutants` |
+| Murphi protocol models | 7 of 7 pass (the longest 156 s) | all | `model` |
+| timing at the ASAP7 slow corner, whole top flattened | met with 62 ps to spare by the layout estimate; 727,114 cells; netlist before repair -468.6 ps on the stack's event stage | 2.604 ns | `synth` |
+| synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (22,734 cycles, 104 s) | pass | `gate-test` |
+| synthesized whole top from unknown state, control outputs known | passes (37 cycles) | pass | `gate-reset` |
+| `make ci` on a clean clone, 8 cores | 43 minutes | about 30 minutes | `ci` |
+
+### Throughput and the node cache
 
 The benchmark scene has 1,024 instances on a 32 x 32 grid over four shared
 BLASes (two 80-triangle icospheres and two 48-triangle soups), with 341 TLAS
 node lines and 512 record lines. The rays run between random points of the
 scene box. Its parameters are in `dv/tests/cases/bench.cfg`.
 
-The throughput target is missed. The unit reads about 58,000 lines for
-194,316 visits and keeps the read bus about 90% busy, so it is bound by
-memory bandwidth at this hit rate. The cache model, which assumes unlimited
-miss registers and misses that cost no pipeline slot, reaches 0.797 on the
-same traces. Two changes were measured: prefetching the next replay's line
-into a second buffer raised the figure from 0.708 to 0.751 and was kept, and
-freeing the pick while the overflow list waits added 0.004 at the cost of a
-weaker fairness rule and was not kept. Reaching 0.8 needs fewer line reads
-(more locality in the cache or in the scheduling), not more concurrency.
+The unit used to be bound by the read bus: it read 58,298 lines for 194,316
+visits (0.745 visits per cycle) with the bus 90% busy while a read waited.
+`make bench` splits the reads by kind and cause for the RTL (a monitor in the
+testbench) and for the cache model. Nearly every read was a re-read after an
+eviction, and instance records took 17,658 of them, each a whole line for a
+64-byte record that was rarely hit again before it evicted a node line. The
+gap to the earlier model figure (55,101 reads, 0.797) came from the model's
+unlimited miss registers and short loop, not from a design fault. With 128
+registers and a 100-cycle loop the model reads 58,476 lines and gives 0.743.
 
-The whole top met 2.604 ns with 6 ps to spare by the synthesis estimate
-before the stack spill and the replay prefetch were added, after the first
-stages of the FP adders, multipliers and wide subtract and the return unit's
-arbiter were shortened. With those two additions it misses by 494 ps, while
-every changed unit alone still meets the clock, so the failing path crosses
-units. The flattened synthesis reports a path inside the triangle pipe, but
-it relaxes every path once the clock is missed by more than 15%, so that
-path is not the cause. With every unit kept as a block the worst path runs
-from the object-record RAM's read select through the fetch unit's S3 line
-mux into the first multiplier stage of the transform (-414 ps). A register
-at the transform's input was tried against it and left the flattened figure
-at -576 ps, so it was not kept. The best figure is the -494 ps above.
+We tried the candidate policies in the cache model first (128 miss registers,
+100-cycle loop, `xrt_cache_sim` options in brackets):
 
-The loaded latency maxima come from the first few thousand cycles, when 256
-rays enter their instances together and the eight-entry express FIFO
-overflows into the age order.
+| candidate | hit rate | line reads | bytes a visit | visits per cycle (model) |
+| --- | --- | --- | --- | --- |
+| as built before | 69.91% | 58,476 | 38.5 | 0.743 |
+| records installed as the next victim (`--inst=lru`) | 70.87% | 56,611 | 37.3 | 0.773 |
+| records not installed, served from the fill buffer (`--inst=none`) | 71.83% | 54,734 | 36.1 | 0.808 |
+| records read as their 64-byte half and installed (`--inst-half`) | 66.88% | 64,367 | 35.1 | 0.779 |
+| half read, not installed (`--inst=none --inst-half`), built | 70.41% | 57,505 | 29.8 | 0.855 |
+| top 4 TLAS levels locked (`--pin=4`) | 71.35% | 55,675 | 36.7 | 0.785 |
+| half read, not installed, bottom TLAS nodes as next victim | 70.90% | 56,548 | 29.2 | 0.858 |
+
+We built the half read without install: a record read is two beats at
+base + record offset x 64, its waiters are served from the replay line
+buffer, and the record never takes a cache line. That measured 0.795 in
+`make bench`, because every record lookup now missed and every record
+delivery stole the scheduler's pick at once. The second step lets record
+deliveries steal a pick only after four cycles, like any other replay, and
+the unit reaches 0.827. Installing bottom TLAS nodes as the next victim was
+tried after the first step and measured 0.789, so it was not kept.
+
+RTL line reads in the benchmark after both steps (`make bench`):
+
+| kind | lookups | hits | line reads | first reference | after eviction | other | bytes |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| TLAS node | 71,770 | 40,899 | 18,437 | 341 | 18,096 | 0 | 2,359,936 |
+| instance record (64-byte half) | 28,140 | 0 | 24,593 | 512 | 0 | 24,081 | 1,573,952 |
+| BLAS node | 76,530 | 64,649 | 5,100 | 93 | 5,007 | 0 | 652,800 |
+| triangle line | 20,749 | 8,326 | 8,539 | 207 | 8,332 | 0 | 1,092,992 |
+| stack fill | | | 1 | | | | 32 |
+
+No read followed a resume. The records' "other" reads are re-reads of
+records that are never installed. The read bus is busy in 177,491 of the
+233,570 cycles in which a node read waits (76%, against 90% before).
+
+The express order in the scheduler replaced the eight-entry express FIFO,
+whose overflow waited in the age order. Express rays are now picked in the
+order they were made ready, within N + ceil(N / 15) + 3 picks for N - 1 rays
+ahead, and the loaded maxima fell from 619 and 685 cycles to the figures
+above.
+
+### Layout
+
+The whole top has about 727,000 cells and 106 RAM macros, far past what one
+layout run takes, so we lay it out unit by unit at full size from one
+configuration and one SDC in `syn/`. Reduced sizes would not help, because
+the box, triangle and transform pipes do not shrink with the configuration.
+Each unit's ports are timed against a virtual clock that takes the latency
+of the unit's own clock tree, with a maximum and a minimum delay on every
+port. Paths that cross units are covered by `make synth` only.
+
+| unit | WC setup / hold (ps) | BC setup / hold (ps) | cells | macros | area, cells / core (um2) | routing | netlist equal to RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| xrt_mem_port | 298.6 / 23.1 | 1079.4 / 19.1 | 4,034 | 0 | 518 / 1,761 | clean | yes |
+| xrt_ctrl | 260.8 / 21.3 | 1072.9 / 16.1 | 15,182 | 0 | 2,205 / 4,033 | clean | yes |
+| xrt_sched | 750.7 / 24.5 | 1300.0 / 20.0 | 19,027 | 2 | 2,277 + 562 macros / 5,330 | clean | yes |
+| xrt_intake | 370.4 / 36.0 | 1217.3 / 7.3 | 48,469 | 0 | 6,754 / 11,810 | clean | no answer |
+| xrt_box | 280.2 / 42.1 | 1215.4 / 9.1 | 94,028 | 0 | 12,748 / 23,404 | clean | yes |
+| xrt_trav | +390 / +10 at global route | | | 24 | | 303 to 823 DRC violations after two attempts | not run |
+| xrt_return | +542 / +15.8 at global route | | 28,142 | 8 | | 503 DRC violations | not run |
+| xrt_stack | +126 / +10 at global route | | 115,401 | 20 | | over 1,000 DRC violations, stopped | not run |
+
+All figures are from `make pnr-unit PNR_UNIT=unit` on the units' RTL before
+this release's timing, scheduler and record-read changes, and have not been
+rerun since. xrt_raystore, xrt_fetch,
+xrt_xform and xrt_tri were not laid out. The three failing units place their
+register-file macros 1 to 3 um apart, and the router's spacing violations sit
+at those pin edges.
 
 ## Known issues
 
-- The throughput target of 0.8 visits per cycle is missed (0.745, above).
-- The whole top misses 2.604 ns by 494 ps in synthesis (above). Layout
-  (`make pnr`) has not been run.
-- Under load, BLAS entries and exits that overflow the express FIFO wait in
-  the age order, so their latency is unbounded by the targets (maxima above).
-- `make coverage`, `make formal` and `make pnr` are not set up yet and fail
-  when called. Line and branch coverage, SymbiYosys proofs and layout have
-  not been run.
-- The CI run takes about 19 minutes on 8 cores, not ten, and the mutant runs
-  take about a third of it.
-- The Murphi fetch models do not include the second replay line buffer.
-- The memory port's spill and fill paths are checked by their own unit test
-  and the stack tests, but no top-level case injects a spill write error.
+Every known issue is listed in `dv/tests/known_issues.txt`, one line each
+with its reason, and `make test` and `make coverage` print those that apply
+at the end of their runs. A line starts with its key: `case:` for a failing
+top-level case, `target:` for a missed target under the name the test
+prints, `cover:` for a cover point that no test hits, and `other:` for any
+other weakness.
