@@ -83,19 +83,21 @@ which tool runs each step are in `tools/README.rst`.
 ## Measured results
 
 Every figure below names the make target that produced it. Targets are the
-customer's requirements.
+customer's requirements. The `test` figures come from its last full run on a
+plain build. The instrumented build of `coverage` starts from other random
+register values, so its cycle counts differ slightly.
 
 | measurement | result | target | make target |
 | --- | --- | --- | --- |
-| node visits per cycle, 4,096 random rays, 1,024 instances | 0.827 | at least 0.8, met | `test` (case `bench`), `bench` |
-| good-ray throughput with 10% malformed rays | 17.78 against 17.44 good rays per 1,000 cycles (ratio 1.019) | loss at most 10%, met | `test` (case `bench_malformed`) |
+| node visits per cycle, 4,096 random rays, 1,024 instances | 0.826 (0.827 in the instrumented build of `coverage`) | at least 0.8, met | `test` (case `bench`), `bench` |
+| good-ray throughput with 10% malformed rays | 18.04 against 17.42 good rays per 1,000 cycles (ratio 1.036) | loss at most 10%, met | `test` (case `bench_malformed`) |
 | node visits per cycle, single BLAS (information) | 0.462 | none | `bench` |
-| instance record to first BLAS lookup, no load | at most 36 cycles | at most 40, met | `test` (case `latency`) |
+| instance record to first BLAS lookup, no load | at most 35 cycles | at most 40, met | `test` (case `latency`) |
 | BLAS exit to next TLAS lookup, no load | 3 cycles | at most 4, met | `test` (case `latency`) |
-| the same two under the benchmark's load | entry: median 41, 99th percentile 65, maximum 184; exit: median 5, 99th percentile 8, maximum 23 | reported, see known issues | `test` (case `bench`) |
-| top-level cases, bit-exact against the reference model | 21 of 21 in the last full run; `spill_write_late`, added after it, passes alone | all | `test` |
+| the same two under the benchmark's load | entry: median 41, 99th percentile 63, maximum 198; exit: median 5, 99th percentile 8, maximum 30 | reported, see known issues | `test` (case `bench`) |
+| top-level cases, bit-exact against the reference model | 22 of 22 | all | `test` |
 | line and branch coverage of `rtl/` | 97.2% of line points, 99.2% of branch points | 90% each, met | `coverage` |
-| cover points of the test plan | 49 of 51 in the last full run; the other two are hit by `spill_write_late`, run alone | all | `coverage` |
+| cover points of the test plan | 49 of 51; the three that depend on when a stack error arrives are hit in some builds only (known issues) | all | `coverage` |
 | proofs at small sizes | 11 of 11 tasks proved unbounded (2 slots, 2 miss registers) | all | `formal` |
 | mutants (30 deliberate one-line faults, each against its test) | 29 killed, 1 waived with its reason | at most 2 waived | `mutants` |
 | Murphi protocol models | 7 of 7 pass (the longest 156 s) | all | `model` |
@@ -140,7 +142,7 @@ buffer, and the record never takes a cache line. That measured 0.795 in
 `make bench`, because every record lookup now missed and every record
 delivery stole the scheduler's pick at once. The second step lets record
 deliveries steal a pick only after four cycles, like any other replay, and
-the unit reaches 0.827. Installing bottom TLAS nodes as the next victim was
+the unit reaches 0.826. Installing bottom TLAS nodes as the next victim was
 tried after the first step and measured 0.789, so it was not kept.
 
 RTL line reads in the benchmark after both steps (`make bench`):
