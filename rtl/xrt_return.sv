@@ -285,6 +285,7 @@ module xrt_return
   logic load_retire;
   logic load_slot;
   logic accept;
+  logic candidate_taken;  // the shader accepts a candidate of a slot
   logic accept_final;
   logic final_event;
   resp_t retire_resp;
@@ -335,6 +336,7 @@ module xrt_return
 
   assign accept = resp_valid_q && resp_ready;
   assign accept_final = accept && resp_q.kind == RESP_FINAL;
+  assign candidate_taken = accept && resp_from_slot_q && resp_q.kind == RESP_CANDIDATE;
   assign final_event = accept_final && is_error(resp_q.status);
 
   // RESUME CHECK
@@ -365,8 +367,7 @@ module xrt_return
   assign resume_ready = resume_in_ready;
   assign port_index = slot_index(resume.handle.slot);
   assign resume_waiting = waiting_q[port_index]
-      || (accept && resp_from_slot_q && resp_q.kind == RESP_CANDIDATE
-          && resp_q.handle.slot == resume.handle.slot);
+      || (candidate_taken && resp_q.handle.slot == resume.handle.slot);
   assign resume_in.resume = resume;
   assign resume_in.quoted = int'(resume.handle.slot) < NUM_SLOTS && resume_waiting
       && seq_q[port_index] == resume.handle.seq;
@@ -445,7 +446,7 @@ module xrt_return
       if (cmd_taken) begin
         waiting_q[check_index] <= 1'b0;
       end
-      if (accept && resp_from_slot_q && resp_q.kind == RESP_CANDIDATE) begin
+      if (candidate_taken) begin
         waiting_q[slot_index(resp_q.handle.slot)] <= 1'b1;
       end
     end
