@@ -175,7 +175,7 @@ def main():
 
     if applied:
         print("Known issues:")
-        for key in applied:
+        for key in dict.fromkeys(applied):
             print(f"  {key} {known[key]}")
     sys.exit(1 if failed else 0)
 
