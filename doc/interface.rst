@@ -21,8 +21,9 @@ The unit has one clock (``clk``, 384 MHz) and one active-low asynchronous
 reset (``rst_n``). While ``rst_n`` is low every valid and ready output and
 ``PREADY`` are low, so no port accepts a transfer during reset. At the first
 rising edge with ``rst_n`` high the ready outputs rise: a transfer presented
-in the first cycle after reset is accepted at the next edge. No structure
-needs an initialization sweep.
+in the first cycle after reset is accepted at the next edge. ``PSLVERR`` is
+low and ``PRDATA`` is zero from reset until the first APB transfer completes.
+No structure needs an initialization sweep.
 
 A reset abandons every transaction in flight. The AXI4 slave must be reset
 together with the unit, because responses to abandoned reads and writes would

@@ -158,8 +158,8 @@ claims equivalence only when that proof passes in the same run.
   0x800003F4 from the reference. The wide subtract test applies this vector
   and kills the mutant, so the row is no longer waived.
 - The PSLVERR reset mutant (m24) is not equivalent either. PSLVERR differs
-  while reset is asserted, and, as the RTL reads, in an access phase that a
-  master holds through a reset of the unit. The specification states no
-  outcome for such an access, so no test can expect one. The eqy run on the
-  control unit did not finish within 10 minutes. The row stays waived, with
-  that reason.
+  while reset is asserted and until the first transfer. The eqy run on the
+  control unit did not finish within 10 minutes. The interface specification
+  now gives PSLVERR's value from reset to the first transfer, the control unit
+  test checks it in reset, and the mutant is killed, so the row is no longer
+  waived.

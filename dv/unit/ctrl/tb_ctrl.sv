@@ -633,7 +633,8 @@ module tb_ctrl;
     event_percent = 0;
     perf_percent = 0;
     cycles(3);
-    check(!apb_rsp.pready, "PREADY low in reset");
+    check(!apb_rsp.pready && !apb_rsp.pslverr && apb_rsp.prdata == 0,
+          "PREADY and PSLVERR low and PRDATA zero in reset");
     // release reset just after a falling edge and start a setup phase at once
     rst_n = 1'b1;
     apb_req.psel = 1'b1;
@@ -657,7 +658,8 @@ module tb_ctrl;
     idle = 1'b1;
     slots_in_use = '0;
     cycles(3);
-    check(!apb_rsp.pready, "PREADY low in reset");
+    check(!apb_rsp.pready && !apb_rsp.pslverr && apb_rsp.prdata == 0,
+          "PREADY and PSLVERR low and PRDATA zero in reset");
     rst_n = 1'b1;
     test_reset_values();
     test_access_types();
