@@ -4,6 +4,22 @@ module tb_sched;
 
 `ifdef SCHED_TB_DEFAULT
   localparam xrt_cfg_t CFG = XRT_CFG_DEFAULT;
+`elsif SCHED_TB_TINY
+  localparam xrt_cfg_t CFG = '{
+      num_slots: 4,
+      num_mshr: 4,
+      cache_sets: 4,
+      cache_ways: 4,
+      ring_depth: 16,
+      stack_limit: 256,
+      express_depth: 2,
+      starve_period: 4,
+      epoch_rays: 2,
+      errlog_depth: 8,
+      box_fifo_depth: 32,
+      tri_fifo_depth: 64,
+      xform_fifo_depth: 48
+  };
 `else
   localparam xrt_cfg_t CFG = XRT_CFG_SMALL;
 `endif
@@ -882,20 +898,28 @@ module tb_sched;
     held_epoch_pushes = 0;
     model_reset();
     cycles(3);
-    phase_unpushed();
-    phase_random(1'b1, RANDOM_CYCLES);
-    phase_express();
-    phase_spare_pass();
-    phase_express_tail(1'b1);
-    phase_express_tail(1'b0);
-    phase_burst(100);
-    phase_burst(70);
-    phase_starvation();
-    phase_epoch();
-    phase_random(1'b0, RANDOM_CYCLES);
-    phase_reset();
+    if (SLOTS < 8) begin
+      phase_random(1'b1, RANDOM_CYCLES);
+      phase_random(1'b0, RANDOM_CYCLES);
+    end else begin
+      phase_unpushed();
+      phase_random(1'b1, RANDOM_CYCLES);
+      phase_express();
+      phase_spare_pass();
+      phase_express_tail(1'b1);
+      phase_express_tail(1'b0);
+      phase_burst(100);
+      phase_burst(70);
+      phase_starvation();
+      phase_epoch();
+      phase_random(1'b0, RANDOM_CYCLES);
+      phase_reset();
+    end
+    // The directed phases name slots up to 7, so the 4-slot build runs the
+    // random phases alone, which have no bursts and fewer idle frees.
     if (errors != 0 || total_picks < 10000 || age_checked < 5000 || turn_picks == 0 ||
-        unpushed_frees < 1000 || burst_gap_checks < 4 || burst_chain_checks < 4 ||
+        unpushed_frees < (SLOTS < 8 ? 100 : 1000) ||
+        (SLOTS >= 8 && (burst_gap_checks < 4 || burst_chain_checks < 4)) ||
         express_cycle_checks < 1000) begin
       $fatal(1, "FAIL: %0d errors, %0d picks, %0d age checks, %0d turns, %0d unpushed frees",
              errors, total_picks, age_checked, turn_picks, unpushed_frees,

@@ -13,18 +13,25 @@ $(SCHED_BUILD)/small/Vtb_sched: $(SCHED_TB) $(filter %.sv,$(SCHED_RTL))
 	mkdir -p $(SCHED_BUILD)/small
 	$(VERILATOR) $(SCHED_VFLAGS) -Mdir $(SCHED_BUILD)/small -o Vtb_sched $(SCHED_RTL) $(SCHED_TB)
 
+$(SCHED_BUILD)/tiny/Vtb_sched: $(SCHED_TB) $(filter %.sv,$(SCHED_RTL))
+	mkdir -p $(SCHED_BUILD)/tiny
+	$(VERILATOR) $(SCHED_VFLAGS) +define+SCHED_TB_TINY -Mdir $(SCHED_BUILD)/tiny \
+	  -o Vtb_sched $(SCHED_RTL) $(SCHED_TB)
+
 $(SCHED_BUILD)/default/Vtb_sched: $(SCHED_TB) $(filter %.sv,$(SCHED_RTL))
 	mkdir -p $(SCHED_BUILD)/default
 	$(VERILATOR) $(SCHED_VFLAGS) +define+SCHED_TB_DEFAULT -Mdir $(SCHED_BUILD)/default \
 	  -o Vtb_sched $(SCHED_RTL) $(SCHED_TB)
 
 .PHONY: test-sched
-test-sched: $(SCHED_BUILD)/small/Vtb_sched $(SCHED_BUILD)/default/Vtb_sched
+test-sched: $(SCHED_BUILD)/small/Vtb_sched $(SCHED_BUILD)/tiny/Vtb_sched $(SCHED_BUILD)/default/Vtb_sched
 	@fail=0; \
-	for s in $(SCHED_SEEDS); do \
-	  if $(SCHED_BUILD)/small/Vtb_sched +verilator+seed+$$s +verilator+rand+reset+2 \
-	    > $(SCHED_BUILD)/small_$$s.log 2>&1; then echo "sched small seed $$s: pass"; \
-	  else echo "sched small seed $$s: FAIL, see $(SCHED_BUILD)/small_$$s.log"; fail=1; fi; \
+	for size in tiny small; do \
+	  for s in $(SCHED_SEEDS); do \
+	    if $(SCHED_BUILD)/$$size/Vtb_sched +verilator+seed+$$s +verilator+rand+reset+2 \
+	      > $(SCHED_BUILD)/$${size}_$$s.log 2>&1; then echo "sched $$size seed $$s: pass"; \
+	    else echo "sched $$size seed $$s: FAIL, see $(SCHED_BUILD)/$${size}_$$s.log"; fail=1; fi; \
+	  done; \
 	done; \
 	if $(SCHED_BUILD)/default/Vtb_sched +verilator+seed+1 +verilator+rand+reset+2 \
 	  > $(SCHED_BUILD)/default_1.log 2>&1; then echo "sched default seed 1: pass"; \
