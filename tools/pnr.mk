@@ -6,6 +6,10 @@ PNR_CONFIG := $(abspath syn/config.mk)
 LAYPNR_EXE ?= $(shell command -v $(LAYPNR))
 EQCHECK_WALL ?= 3600
 
+# The flow's make is called through its own variable, because a recipe line
+# that names MAKE runs even under make -n.
+FLOW_MAKE := $(MAKE)
+
 PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 PNR_SYNTH_FLAGS = --threads $(PNR_THREADS) --same-polarity --sdc syn/xrt.sdc \
 	$(foreach l,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS),--lib $(l)) $(foreach l,$(SYNTH_LEFS),--lef $(l)) \
@@ -49,7 +53,7 @@ pnr-layout: pnr-netlist
 	rm -rf $(PNR_WORK)/flow
 	mkdir -p $(PNR_WORK)/flow
 	set -o pipefail; start=$$(date +%s); \
-	cd $(PNR_WORK)/flow && env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
+	cd $(PNR_WORK)/flow && env -u MAKEFLAGS -u MAKELEVEL $(FLOW_MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(PNR_UNIT) XRT_NETLIST=$(abspath $(PNR_NETLIST)) \
 	  OPENROAD_EXE=$(LAYPNR_EXE) PRE_FLOORPLAN_TCL=$(abspath tools/pnr_floorplan.tcl) NUM_CORES=$(PNR_THREADS) WORK_HOME=. finish > flow.log 2>&1; \
 	code=$$?; echo "$$(( $$(date +%s) - start ))" > run_seconds; \
@@ -72,8 +76,9 @@ pnr-eqcheck:
 	cp $(PNR_WORK)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_EQ)/in/net.v
 	cp -r $(PNR_WORK)/netlist/stages $(PNR_EQ)/in/stages
 	cd $(PNR_EQ) && $(abspath tools/eqcheck_job.sh) $(PNR_UNIT) $(EQCHECK_WALL) $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS) > job.yaml
-	cd $(PNR_EQ) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; code=$$?; \
-	tail -5 eqcheck.log; \
+	cd $(PNR_EQ) && start=$$(date +%s); $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; code=$$?; \
+	echo "$$(( $$(date +%s) - start ))" > run_seconds; \
+	tail -5 eqcheck.log; echo "eqcheck $(PNR_UNIT): $$(cat run_seconds) s"; \
 	if [ $$code -eq 0 ]; then echo "eqcheck $(PNR_UNIT): equivalent"; \
 	else echo "eqcheck $(PNR_UNIT): exit $$code, not proved"; exit 1; fi
 
