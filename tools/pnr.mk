@@ -75,7 +75,7 @@ pnr-eqcheck:
 	  || { tail -20 $(PNR_EQ)/ref.log; exit 1; }
 	cp $(PNR_WORK)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v $(PNR_EQ)/in/net.v
 	cp -r $(PNR_WORK)/netlist/stages $(PNR_EQ)/in/stages
-	cd $(PNR_EQ) && $(abspath tools/eqcheck_job.sh) $(PNR_UNIT) $(EQCHECK_WALL) $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS) > job.yaml
+	cd $(PNR_EQ) && $(abspath tools/eqcheck_job.sh) $(PNR_UNIT) $(EQCHECK_WALL) $(PNR_THREADS) $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS) > job.yaml
 	cd $(PNR_EQ) && start=$$(date +%s); $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; code=$$?; \
 	echo "$$(( $$(date +%s) - start ))" > run_seconds; \
 	tail -5 eqcheck.log; echo "eqcheck $(PNR_UNIT): $$(cat run_seconds) s"; \
