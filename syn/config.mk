@@ -18,6 +18,7 @@ export ADDITIONAL_LEFS = $(foreach macro,$(XRT_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(XRT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(XRT_SYN_DIR)/macro_place.tcl
 
 # CORNERS
 export CORNER = WC
@@ -46,6 +47,7 @@ export PLACE_DENSITY_LB_ADDON ?= 0.10
 # TIMING REPAIR
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 10
+export POST_CTS_TCL = $(XRT_SYN_DIR)/cts_hold.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(XRT_SYN_DIR)/corners.tcl
