@@ -9,10 +9,12 @@ set edge_gap 4.0
 set stack_gap 2.0
 
 # PIN STRIPS
-# M5 is kept off a strip along every pin edge, from 0.5 um outside the
-# macro to 30 nm inside it. Without it the router stacks its vias on the pin
-# column and beside it and leaves cut and end-of-line faults there. With it
-# every pin is entered on its own M4 track from the channel.
+# M5 is kept off a strip along the pin edge of each register file, from
+# 0.5 um outside the macro to 30 nm inside it. Without it the router stacks
+# its vias on the pin column and beside it and leaves cut and end-of-line
+# faults there. With it every pin is entered on its own M4 track from the
+# channel. The RAM tiles get no strip, because their M4 obstruction covers
+# the pins and leaves a via as the only way in.
 set strip_outside 0.5
 set strip_inside 0.03
 
@@ -55,6 +57,16 @@ proc pin_position {master} {
     }
   }
   error "macro_place: [$master getName] has no signal pin"
+}
+
+# Whether an M4 wire can reach the pins from outside, past the obstruction
+proc planar_access {master pin_x} {
+  foreach box [$master getObstructions] {
+    if {[[$box getTechLayer] getName] eq "M4" && [microns [$box xMin]] <= $pin_x} {
+      return 0
+    }
+  }
+  return 1
 }
 
 # MEMORIES TO SIDES
@@ -130,18 +142,20 @@ foreach side {left right} {
     place_macro -macro_name [$inst getName] -location [list [format %.3f $x] [format %.3f $y]] \
       -orientation $orientation -exact
     $inst setPlacementStatus LOCKED
-
-    set box [$inst getBBox]
-    if {$side eq "left"} {
-      set strip_left [expr {[microns [$box xMax]] - $strip_inside}]
-      set strip_right [expr {[microns [$box xMax]] + $strip_outside}]
-    } else {
-      set strip_left [expr {[microns [$box xMin]] - $strip_outside}]
-      set strip_right [expr {[microns [$box xMin]] + $strip_inside}]
-    }
-    odb::dbObstruction_create $block $m5 [ord::microns_to_dbu $strip_left] [$box yMin] \
-      [ord::microns_to_dbu $strip_right] [$box yMax]
     set y [expr {$y + $height + $stack_gap}]
+
+    if {[planar_access $master $pin_x]} {
+      set box [$inst getBBox]
+      if {$side eq "left"} {
+        set strip_left [expr {[microns [$box xMax]] - $strip_inside}]
+        set strip_right [expr {[microns [$box xMax]] + $strip_outside}]
+      } else {
+        set strip_left [expr {[microns [$box xMin]] - $strip_outside}]
+        set strip_right [expr {[microns [$box xMin]] + $strip_inside}]
+      }
+      odb::dbObstruction_create $block $m5 [ord::microns_to_dbu $strip_left] [$box yMin] \
+        [ord::microns_to_dbu $strip_right] [$box yMax]
+    }
   }
   set used($side) [expr {$used($side) + $width_here}]
 }
