@@ -71,12 +71,16 @@ proc planar_access {master pin_x} {
 
 # MEMORIES TO SIDES
 # The tiles of one memory stay together on one side. The largest memories
-# are dealt first, each to the side with fewer tiles so far.
+# are dealt first, each to the side with fewer tiles so far. A memory with
+# more than half of all tiles is split between the sides instead, to keep
+# the logic between them in the middle of the die.
 set groups [dict create]
+set tiles 0
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] isBlock]} {
     regsub {\.g_macros\..*$} [$inst getName] {} memory
     dict lappend groups $memory $inst
+    incr tiles
   }
 }
 set order {}
@@ -87,10 +91,17 @@ set order [lsort -integer -decreasing -index 1 [lsort -dictionary -index 0 $orde
 
 set sides {left {} right {}}
 foreach entry $order {
-  set side [expr {[llength [dict get $sides left]] <= [llength [dict get $sides right]] ? "left" : "right"}]
+  lassign $entry memory count
   set insts [lsort -dictionary -command {apply {{a b} {string compare [$a getName] [$b getName]}}} \
-    [dict get $groups [lindex $entry 0]]]
-  dict set sides $side [concat [dict get $sides $side] $insts]
+    [dict get $groups $memory]]
+  set side [expr {[llength [dict get $sides left]] <= [llength [dict get $sides right]] ? "left" : "right"}]
+  if {2 * $count > $tiles} {
+    set half [expr {($count + 1) / 2}]
+    dict lappend sides left {*}[lrange $insts 0 [expr {$half - 1}]]
+    dict lappend sides right {*}[lrange $insts $half end]
+  } else {
+    dict lappend sides $side {*}$insts
+  }
 }
 
 set core [$block getCoreArea]
