@@ -18,6 +18,10 @@ export ADDITIONAL_LEFS = $(foreach macro,$(XRT_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(XRT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# The tiles are placed in columns by macro_place.tcl and locked, so the macro
+# placer leaves them alone. Placed by the macro placer, their pin edges ended
+# 1 to 4 um from the next tile and did not route.
 export MACRO_PLACEMENT_TCL = $(XRT_SYN_DIR)/macro_place.tcl
 
 # CORNERS
@@ -47,6 +51,8 @@ export PLACE_DENSITY_LB_ADDON ?= 0.10
 # TIMING REPAIR
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 10
+
+# Hold repair again after the clock tree, without the buffer cap
 export POST_CTS_TCL = $(XRT_SYN_DIR)/cts_hold.tcl
 
 # REPORTS
