@@ -38,6 +38,21 @@ endif
 ifeq ($(DESIGN_NAME),xrt_raystore)
 export CORE_UTILIZATION = 25
 endif
+ifeq ($(DESIGN_NAME),xrt_fetch)
+# Fetch has some 4,600 ports and RAM columns down both sides (x 6 to 93 um
+# and 301 to 334 um on this die). Ports along the columns overflowed the
+# global route under them, so ports go only on the top and bottom edges
+# between the columns, on two layers. The die is fixed because the excluded
+# stretches follow it. The wider channel in front of the RAM pins carries the
+# data lines of the outer column.
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 340 340
+export CORE_AREA = 2 2 338 338
+export XRT_MACRO_CHANNEL = 20
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:0-100 \
+  -exclude top:0-100 -exclude bottom:296-340 -exclude top:296-340
+endif
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
