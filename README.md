@@ -77,7 +77,7 @@ which tool runs each step are in `tools/README.rst`.
 | `bench` | the benchmark runs and the cache model with the read breakdown |
 | `model` | the Murphi protocol models (outside CI) |
 | `synth` | synthesis and timing of the whole top at the slow corner (outside CI) |
-| `pnr` | synthesis, layout and netlist equivalence of each unit (outside CI) |
+| `pnr` | synthesis, layout and netlist equivalence of each of the twelve units (outside CI) |
 | `gate-test`, `gate-reset` | the synthesized whole top in four-state simulation (outside CI) |
 
 ## Measured results
@@ -102,6 +102,7 @@ register values, so its cycle counts differ slightly.
 | mutants (30 deliberate one-line faults, each against its test) | 29 killed, 1 waived with its reason | at most 2 waived | `mutants` |
 | Murphi protocol models | 7 of 7 pass (the longest 156 s) | all | `model` |
 | timing at the ASAP7 slow corner, whole top flattened | met with 62 ps to spare by the layout estimate; 727,114 cells; netlist before repair -468.6 ps on the stack's event stage | 2.604 ns | `synth` |
+| unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no violation, meet setup and hold at both corners and are proved equal (worst WC setup +102.4 ps on xrt_stack, worst hold +7.2 ps at BC on xrt_return) | every unit | `pnr` |
 | synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (22,734 cycles, 104 s) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known | passes (37 cycles) | pass | `gate-reset` |
 | `make ci` on a clean clone, 8 cores | 43 minutes | about 30 minutes | `ci` |
@@ -175,23 +176,41 @@ Each unit's ports are timed against a virtual clock that takes the latency
 of the unit's own clock tree, with a maximum and a minimum delay on every
 port. Paths that cross units are covered by `make synth` only.
 
-| unit | WC setup / hold (ps) | BC setup / hold (ps) | cells | macros | area, cells / core (um2) | routing | netlist equal to RTL |
+| unit | WC setup / hold (ps) | BC setup / hold (ps) | cells | macros | area, standard cells / core (um2) | router violations | netlist equal to RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| xrt_mem_port | 298.6 / 23.1 | 1079.4 / 19.1 | 4,034 | 0 | 518 / 1,761 | clean | yes |
-| xrt_ctrl | 260.8 / 21.3 | 1072.9 / 16.1 | 15,182 | 0 | 2,205 / 4,033 | clean | yes |
-| xrt_sched | 750.7 / 24.5 | 1300.0 / 20.0 | 19,027 | 2 | 2,277 + 562 macros / 5,330 | clean | yes |
-| xrt_intake | 370.4 / 36.0 | 1217.3 / 7.3 | 48,469 | 0 | 6,754 / 11,810 | clean | no answer |
-| xrt_box | 280.2 / 42.1 | 1215.4 / 9.1 | 94,028 | 0 | 12,748 / 23,404 | clean | yes |
-| xrt_trav | +390 / +10 at global route | | | 24 | | 303 to 823 DRC violations after two attempts | not run |
-| xrt_return | +542 / +15.8 at global route | | 28,142 | 8 | | 503 DRC violations | not run |
-| xrt_stack | +126 / +10 at global route | | 115,401 | 20 | | over 1,000 DRC violations, stopped | not run |
+| xrt_mem_port | 306.1 / 18.7 | 1099.8 / 16.0 | 3,777 | 0 | 498 / 1,763 | 0 | yes |
+| xrt_ctrl | 398.9 / 27.5 | 1152.0 / 20.9 | 15,373 | 0 | 2,207 / 4,067 | 0 | yes |
+| xrt_sched | 769.6 / 30.8 | 1287.1 / 15.6 | 28,385 | 2 | 3,563 / 7,724 | 0 | yes |
+| xrt_return | 643.5 / 20.0 | 1305.2 / 7.2 | 26,465 | 8 | 3,667 / 10,660 | 0 | yes |
+| xrt_trav | 356.7 / 32.4 | 810.2 / 9.2 | 38,118 | 24 | 4,856 / 27,322 | 0 | yes |
+| xrt_intake | 370.4 / 36.0 | 1217.3 / 7.3 | 48,469 | 0 | 6,754 / 11,810 | 0 | yes, with reads past an array end free |
+| xrt_raystore | 1350.7 / 38.8 | 1500.0 / 17.4 | 19,816 | 40 | 2,111 / 46,225 | 0 | yes |
+| xrt_box | 342.6 / 40.7 | 1223.2 / 9.0 | 95,226 | 0 | 12,911 / 23,727 | 0 | yes |
+| xrt_stack | 102.4 / 30.0 | 934.4 / 8.2 | 112,415 | 20 | 15,320 / 38,572 | 0 | yes |
+| xrt_fetch | 316.0 / 39.3 | 855.2 / 10.4 | 146,333 | 12 | 19,691 + 23,621 macros / 112,743 | 0 | yes |
+| xrt_xform | 399.9 / 22.9 | 1517.9 / 7.8 | 146,275 | 0 | 19,501 / 34,657 | 0 | yes |
+| xrt_tri | 195.7 / 30.0 | 1428.9 / 7.5 | 209,667 | 0 | 28,486 / 52,102 | 0 | yes |
 
-All figures are from `make pnr-unit PNR_UNIT=unit` on the units' RTL before
-this release's timing, scheduler and record-read changes, and have not been
-rerun since. xrt_raystore, xrt_fetch,
-xrt_xform and xrt_tri were not laid out. The three failing units place their
-register-file macros 1 to 3 um apart, and the router's spacing violations sit
-at those pin edges.
+Every figure is from `make pnr-unit PNR_UNIT=unit` on the current RTL, and
+`make pnr` runs all twelve. Cell counts are those of the routed netlist,
+hold buffers included. The equivalence checker compares each routed netlist
+with its RTL from one reset cycle, with the RAM macros compared at their pins.
+
+The register files and RAM tiles have every signal pin on one vertical edge,
+on M4, with the macro's own supply pins 24 nm inside. Left to the macro
+placer they were packed 1 to 3 um apart and the router failed at those pins
+(4,965 violations on xrt_raystore). A script in `syn/` now places them in
+columns from both core edges, pins facing the middle, with a 12 um channel in
+front of every pin edge, the pins on the M4 tracks and an M5 track 1 nm
+inside the pin edge, and keeps M5 off a strip along each register file's pin
+edge. xrt_fetch has 4,566 ports, which overflowed the global route beside its
+RAM columns, so its ports sit on the top and bottom edges between the columns
+of a fixed 340 um die, with a 20 um channel.
+
+The port clock takes one latency for both corners, so port paths into the
+RAM macros read about 150 ps short of hold at WC and are padded with hold
+buffers (11,756 in xrt_raystore, 10,120 in xrt_trav, about 18,000 in
+xrt_fetch). See the known issues.
 
 ## Known issues
 
