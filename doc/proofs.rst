@@ -31,12 +31,33 @@ Reductions
   run with 2 slots and the miss registers with 2 registers and 4 lines,
   because the first runs with 4 slots and 4 registers did not finish within
   the limit.
+- The fetch harness runs the whole fetch unit (tags, data RAM, miss
+  registers, waiter lists, replay, overflow list, S1 to S4 and the credits)
+  with 3 slots, 2 miss registers, 2 sets of 2 ways and pipe FIFO depths of 2
+  (box), 3 (triangle) and 2 (transform). Lines 0 to 4 lie in the window and
+  lines 5 to 7 outside it, so set 0 holds three lines and evicts. Line data,
+  ray data, the mode and the triangle mask are tied to zero. The slot, kind,
+  line and half of each pick stay free.
+- The fetch tasks ``waiters``, ``lines`` and ``bursts`` are proved by
+  k-induction (smtbmc with yices, induction depth 4). Each asserts
+  strengthening invariants beside its properties: every visit in the unit is
+  in exactly one place with its own kind, line and half, each waiter list is
+  a chain of distinct parked slots from its head (or the walk position) to
+  its tail, the register table and the AR queue follow the burst shadow, the
+  walk and the pending walk carry their register's line and error flag, and
+  a hit or a walk holds the way it reads. Without them abc pdr did not finish
+  these three tasks within the limit. The ``credits`` task needs no
+  strengthening and runs on abc pdr.
 - Progress tasks hold every ready input of the environment high and check a
   cycle bound. The other tasks leave every ready input free.
 - Each harness has a cover task that reaches, within 40 cycles, the events
   its assumptions could wrongly exclude (a resume command, a retired ray's
   response, a free, a dropped stale resume, an error burst, a pick after
-  several others).
+  several others). The fetch cover task reaches a merge into a register
+  whose read is outstanding (cycle 7), an overflow release (12), an
+  AXI_READ ending (13), a record's later delivery handed off from the line
+  buffer (15), each pipe holding its full FIFO depth (transform 16, box 18,
+  triangle 19) and an install that evicts a valid way (24).
 
 Results
 -------
@@ -117,6 +138,48 @@ Results
      - abc pdr
      - proved
      - unbounded
+   * - Every pick leaves the fetch unit exactly once, as a hand-off to the
+       pipe of its kind or as an ending (WINDOW for a line outside the
+       window, AXI_READ for one inside), with its line and, for a record, its
+       half. A slot joins a waiter list once and is delivered from the
+       register it joined. A new register starts with an empty list, and a
+       register is released at its last waiter's delivery.
+     - ``fetch`` ``waiters``
+     - 3 slots, 2 registers
+     - k-induction
+     - proved
+     - unbounded
+   * - A whole line that is valid in the tags is on no register that still
+       takes waiters, and no two such registers hold the same line or record
+       half. The lookup at S1 never finds a whole line in both places. A line
+       read from the data RAM at S2 is the line held in the way it reads.
+     - ``fetch`` ``lines``
+     - 3 slots, 2 registers, 2 sets of 2 ways
+     - k-induction
+     - proved
+     - unbounded
+   * - A register is allocated only when free, and its read request leaves
+       once, so an ID is reused only after the last beat of its burst, error
+       or not. The fetch unit drives the miss registers as the ``mshr``
+       harness assumes: a replay starts after the last beat with the burst's
+       error flag, the first delivery marks a started register, the release
+       comes with or after that mark once every beat has arrived, and an
+       instance waiter joins a live register. Every delivery carries its
+       burst's error flag.
+     - ``fetch`` ``bursts``
+     - 3 slots, 2 registers
+     - k-induction
+     - proved
+     - unbounded
+   * - For each pipe, the credit count plus the lines in S3, in S4 and in the
+       pipe equals the pipe's FIFO depth. The count therefore never goes
+       below zero or above the depth, and a pipe never holds more lines than
+       its FIFO depth.
+     - ``fetch`` ``credits``
+     - 3 slots, 2 registers, depths 2, 3, 2
+     - abc pdr
+     - proved
+     - unbounded
 
 ``make formal`` passes 10 of the 11 tasks and takes 4 minutes with four
 tasks at a time. The counterexample of ``return`` ``resume`` is a design
@@ -135,12 +198,14 @@ Not covered
 - The return unit's progress bound assumes no retired rays. A resume waits at
   the check stage for every final error response accepted in its cycle, so a
   continuous stream of retired bad rays can hold resume commands back.
-- The fetch unit as a whole (waiter lists, tags, replay and the credits to
-  the pipes) and the stack manager (fill after the spill's write response,
-  no entry lost or duplicated) have no proof. Their concurrent assertions run
-  in simulation only.
-- The miss-register harness models the replay side as the fetch unit is
-  specified to drive it. It does not prove that the fetch unit drives it so.
+- The stack manager (fill after the spill's write response, no entry lost
+  or duplicated) has no proof. Its concurrent assertions run in simulation
+  only.
+- The fetch proofs are of safety only. No task bounds the time from a miss
+  to its delivery, and the rule that holds a released overflow ray back
+  from the last free register when S1 may take it only affects progress.
+- The fetch harness checks no line data, because the data is tied to zero.
+  A wrong way is caught only through the tags (``lines``).
 
 Mutant equivalence
 ------------------

@@ -23,6 +23,11 @@ sched cover
 mshr order
 mshr progress
 mshr cover
+fetch waiters
+fetch lines
+fetch bursts
+fetch credits
+fetch cover
 "
 
 run_task() {
