@@ -33,8 +33,10 @@ Reductions
   the limit.
 - The fetch harness runs the whole fetch unit (tags, data RAM, miss
   registers, waiter lists, replay, overflow list, S1 to S4 and the credits)
-  with 3 slots, 2 miss registers, 2 sets of 2 ways and pipe FIFO depths of 2
-  (box), 3 (triangle) and 2 (transform). Lines 0 to 4 lie in the window and
+  with 4 slots, 2 sets of 2 ways and pipe FIFO depths of 2 (box), 3
+  (triangle) and 2 (transform). Each proof task runs with 2 miss registers,
+  where the overflow list holds two rays, and again with 4 (``_regs4``),
+  where it is never used. Lines 0 to 4 lie in the window and
   lines 5 to 7 outside it, so set 0 holds three lines and evicts. Line data,
   ray data, the mode and the triangle mask are tied to zero. The slot, kind,
   line and half of each pick stay free.
@@ -144,8 +146,8 @@ Results
        half. A slot joins a waiter list once and is delivered from the
        register it joined. A new register starts with an empty list, and a
        register is released at its last waiter's delivery.
-     - ``fetch`` ``waiters``
-     - 3 slots, 2 registers
+     - ``fetch`` ``waiters``, ``waiters_regs4``
+     - 4 slots, 2 or 4 registers
      - k-induction
      - proved
      - unbounded
@@ -153,8 +155,8 @@ Results
        takes waiters, and no two such registers hold the same line or record
        half. The lookup at S1 never finds a whole line in both places. A line
        read from the data RAM at S2 is the line held in the way it reads.
-     - ``fetch`` ``lines``
-     - 3 slots, 2 registers, 2 sets of 2 ways
+     - ``fetch`` ``lines``, ``lines_regs4``
+     - 4 slots, 2 or 4 registers, 2 sets of 2 ways
      - k-induction
      - proved
      - unbounded
@@ -166,8 +168,8 @@ Results
        comes with or after that mark once every beat has arrived, and an
        instance waiter joins a live register. Every delivery carries its
        burst's error flag.
-     - ``fetch`` ``bursts``
-     - 3 slots, 2 registers
+     - ``fetch`` ``bursts``, ``bursts_regs4``
+     - 4 slots, 2 or 4 registers
      - k-induction
      - proved
      - unbounded
@@ -175,8 +177,8 @@ Results
        pipe equals the pipe's FIFO depth. The count therefore never goes
        below zero or above the depth, and a pipe never holds more lines than
        its FIFO depth.
-     - ``fetch`` ``credits``
-     - 3 slots, 2 registers, depths 2, 3, 2
+     - ``fetch`` ``credits``, ``credits_regs4``
+     - 4 slots, 2 or 4 registers, depths 2, 3, 2
      - abc pdr
      - proved
      - unbounded

@@ -4,6 +4,10 @@ lines
 bursts
 credits
 cover
+waiters_regs4
+lines_regs4
+bursts_regs4
+credits_regs4
 
 [options]
 waiters: mode prove
@@ -15,6 +19,13 @@ bursts: depth 4
 credits: mode prove
 cover: mode cover
 cover: depth 40
+waiters_regs4: mode prove
+waiters_regs4: depth 4
+lines_regs4: mode prove
+lines_regs4: depth 4
+bursts_regs4: mode prove
+bursts_regs4: depth 4
+credits_regs4: mode prove
 
 [engines]
 waiters: smtbmc yices
@@ -22,6 +33,10 @@ lines: smtbmc yices
 bursts: smtbmc yices
 credits: abc pdr
 cover: smtbmc yices
+waiters_regs4: smtbmc yices
+lines_regs4: smtbmc yices
+bursts_regs4: smtbmc yices
+credits_regs4: abc pdr
 
 [script]
 waiters: read_slang -D SYNTHESIS -D FV_WAITERS -D FV_REPLAY_STATE xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1p.sv xrt_fetch_tags.sv xrt_fetch_mshr.sv xrt_fetch_replay.sv xrt_fetch.sv xrt_fv_fetch.sv --top xrt_fv_fetch
@@ -29,6 +44,10 @@ lines: read_slang -D SYNTHESIS -D FV_LINES -D FV_REPLAY_STATE xrt_fp_pkg.sv xrt_
 bursts: read_slang -D SYNTHESIS -D FV_BURSTS -D FV_REPLAY_STATE xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1p.sv xrt_fetch_tags.sv xrt_fetch_mshr.sv xrt_fetch_replay.sv xrt_fetch.sv xrt_fv_fetch.sv --top xrt_fv_fetch
 credits: read_slang -D SYNTHESIS -D FV_CREDITS xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1p.sv xrt_fetch_tags.sv xrt_fetch_mshr.sv xrt_fetch_replay.sv xrt_fetch.sv xrt_fv_fetch.sv --top xrt_fv_fetch
 cover: read_slang -D SYNTHESIS -D FV_COVER xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1p.sv xrt_fetch_tags.sv xrt_fetch_mshr.sv xrt_fetch_replay.sv xrt_fetch.sv xrt_fv_fetch.sv --top xrt_fv_fetch
+waiters_regs4: read_slang -D SYNTHESIS -D FV_WAITERS -D FV_REPLAY_STATE xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1p.sv xrt_fetch_tags.sv xrt_fetch_mshr.sv xrt_fetch_replay.sv xrt_fetch.sv xrt_fv_fetch.sv -G REGS=4 --top xrt_fv_fetch
+lines_regs4: read_slang -D SYNTHESIS -D FV_LINES -D FV_REPLAY_STATE xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1p.sv xrt_fetch_tags.sv xrt_fetch_mshr.sv xrt_fetch_replay.sv xrt_fetch.sv xrt_fv_fetch.sv -G REGS=4 --top xrt_fv_fetch
+bursts_regs4: read_slang -D SYNTHESIS -D FV_BURSTS -D FV_REPLAY_STATE xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1p.sv xrt_fetch_tags.sv xrt_fetch_mshr.sv xrt_fetch_replay.sv xrt_fetch.sv xrt_fv_fetch.sv -G REGS=4 --top xrt_fv_fetch
+credits_regs4: read_slang -D SYNTHESIS -D FV_CREDITS xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1p.sv xrt_fetch_tags.sv xrt_fetch_mshr.sv xrt_fetch_replay.sv xrt_fetch.sv xrt_fv_fetch.sv -G REGS=4 --top xrt_fv_fetch
 prep -top xrt_fv_fetch
 flatten
 memory_map

@@ -28,6 +28,10 @@ fetch lines
 fetch bursts
 fetch credits
 fetch cover
+fetch waiters_regs4
+fetch lines_regs4
+fetch bursts_regs4
+fetch credits_regs4
 "
 
 run_task() {

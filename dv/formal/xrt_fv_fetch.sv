@@ -2,7 +2,7 @@
 module xrt_fv_fetch
   import xrt_pkg::*;
 #(
-    parameter int SLOTS = 3,
+    parameter int SLOTS = 4,
     parameter int REGS  = 2
 ) (
     input logic              clk,
@@ -350,9 +350,10 @@ module xrt_fv_fetch
 
   assign inst_id_ok = !xform_valid
       || xform_in.inst_id == INST_W'({line_h[handoff_slot[1:0]], half_h[handoff_slot[1:0]]});
-  assign handoff_ok = !rst_n || !handoff || ((to_pipe & (to_pipe - 1'b1)) == '0 && int'(handoff_slot) < SLOTS
-      && in_unit_h[handoff_slot[1:0]] && kind_h[handoff_slot[1:0]] == handoff_kind
-      && int'(line_h[handoff_slot[1:0]]) < WINDOW && inst_id_ok);
+  assign handoff_ok = !rst_n || !handoff || ((to_pipe & (to_pipe - 1'b1)) == '0
+      && int'(handoff_slot) < SLOTS && in_unit_h[handoff_slot[1:0]]
+      && kind_h[handoff_slot[1:0]] == handoff_kind && int'(line_h[handoff_slot[1:0]]) < WINDOW
+      && inst_id_ok);
   assign ending_ok = !rst_n || !ending || (int'(err.slot) < SLOTS && in_unit_h[err.slot[1:0]]
       && err.line == line_t'(line_h[err.slot[1:0]]) && !(handoff && handoff_slot == err.slot)
       && (err.status == ST_WINDOW ? int'(line_h[err.slot[1:0]]) >= WINDOW
@@ -393,19 +394,21 @@ module xrt_fv_fetch
   logic lists_ok;
 
   logic [SLOTS-1:0] overflowed;
+  logic [SLOTS-1:0][1:0] overflow_entries;  // entries of each slot on the overflow list
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      overflowed[s] = 1'b0;
+      overflow_entries[s] = '0;
       for (int k = 0; k < OVERFLOW; k++) begin
         int position;
         position = int'(u_fetch.u_replay.overflow_head) + k;
         if (position >= OVERFLOW) position -= OVERFLOW;
         if (k < int'(u_fetch.u_replay.overflow_count)
             && u_fetch.u_replay.overflow_slots[position] == slot_t'(s)) begin
-          overflowed[s] = 1'b1;
+          overflow_entries[s] = overflow_entries[s] + 2'd1;
         end
       end
+      overflowed[s] = overflow_entries[s] != '0;
     end
   end
 
@@ -424,7 +427,7 @@ module xrt_fv_fetch
           + int'(u_fetch.s2_valid && u_fetch.s2.slot == slot_t'(s))
           + int'(u_fetch.s3_valid && u_fetch.s3.slot == slot_t'(s))
           + int'(u_fetch.s4_valid && u_fetch.s4_slot == slot_t'(s));
-      places += int'(overflowed[s]);
+      places += int'(overflow_entries[s]);
       places_ok = places_ok && places == int'(in_unit_h[s]);
     end
     places_ok = places_ok || !rst_n;
@@ -547,7 +550,8 @@ module xrt_fv_fetch
 
 `ifdef FV_LINES
   // A whole line that is valid in the tags is on no register that still
-  // takes waiters, and no two such registers hold one line or record half.
+  // takes waiters. That no two such registers hold one line or record half
+  // is asserted with the strengthening invariants.
   logic one_place_ok;
 
   always_comb begin
@@ -564,15 +568,6 @@ module xrt_fv_fetch
         end
         if (u_fetch.u_tags.valid[line[0]][1]
             && u_fetch.u_tags.g_way[1].tags[line[0]] == line[LINE_W-1:1]) begin
-          one_place_ok = 1'b0;
-        end
-      end
-      for (int n = m + 1; n < REGS; n++) begin
-        if (matching && u_fetch.u_mshr.valid[n] && !u_fetch.u_mshr.walking[n]
-            && u_fetch.u_mshr.lines[n] == line
-            && u_fetch.u_mshr.record[n] == u_fetch.u_mshr.record[m]
-            && (!u_fetch.u_mshr.record[m]
-            || u_fetch.u_mshr.record_half[n] == u_fetch.u_mshr.record_half[m])) begin
           one_place_ok = 1'b0;
         end
       end
@@ -681,6 +676,27 @@ module xrt_fv_fetch
   end
 
   assert property (@(posedge clk) replay_state_ok);
+
+  // No two registers that still take waiters hold one line or record half.
+  logic one_register_ok;
+
+  always_comb begin
+    one_register_ok = 1'b1;
+    for (int m = 0; m < REGS; m++) begin
+      for (int n = m + 1; n < REGS; n++) begin
+        if (u_fetch.u_mshr.valid[m] && !u_fetch.u_mshr.walking[m] && u_fetch.u_mshr.valid[n]
+            && !u_fetch.u_mshr.walking[n] && u_fetch.u_mshr.lines[n] == u_fetch.u_mshr.lines[m]
+            && u_fetch.u_mshr.record[n] == u_fetch.u_mshr.record[m]
+            && (!u_fetch.u_mshr.record[m]
+            || u_fetch.u_mshr.record_half[n] == u_fetch.u_mshr.record_half[m])) begin
+          one_register_ok = 1'b0;
+        end
+      end
+    end
+    one_register_ok = one_register_ok || !rst_n;
+  end
+
+  assert property (@(posedge clk) one_register_ok);
 
   // Strengthening invariant. The walk and the pending walk carry the line of
   // their register, which takes waiters until its first delivery.
