@@ -30,7 +30,9 @@ Reductions
   to meet on one slot, register or line. The return unit and the scheduler
   run with 2 slots and the miss registers with 2 registers and 4 lines,
   because the first runs with 4 slots and 4 registers did not finish within
-  the limit.
+  the limit. With 4 miss registers the progress task is proved
+  (``progress_regs4``), and the order task still did not finish within the
+  limit.
 - The fetch harness runs the whole fetch unit (tags, data RAM, miss
   registers, waiter lists, replay, overflow list, S1 to S4 and the credits)
   with 4 slots, 2 sets of 2 ways and pipe FIFO depths of 2 (box), 3
@@ -135,8 +137,8 @@ Results
    * - A read request leaves within 8 cycles of its allocation and a replay
        starts within 8 cycles of its last beat, when memory and replay never
        stall.
-     - ``mshr`` ``progress``
-     - 2 registers
+     - ``mshr`` ``progress``, ``progress_regs4``
+     - 2 or 4 registers
      - abc pdr
      - proved
      - unbounded

@@ -23,6 +23,7 @@ sched cover
 mshr order
 mshr progress
 mshr cover
+mshr progress_regs4
 fetch waiters
 fetch lines
 fetch bursts
