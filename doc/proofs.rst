@@ -97,7 +97,7 @@ Results
      - ``return`` ``resume``
      - 2 slots
      - abc pdr
-     - counterexample
+     - proved
      - unbounded
    * - The same, for resumes that do not quote the number of the slot's next
        candidate (stale handles, second commands, other slots), without
@@ -185,16 +185,14 @@ Results
      - proved
      - unbounded
 
-``make formal`` passes 10 of the 11 tasks and takes 4 minutes with four
-tasks at a time. The counterexample of ``return`` ``resume`` is a design
-fault. The return
-unit judges a resume at its check stage, behind a two-entry skid buffer, and
-not in the cycle the resume is accepted. A resume sent before its candidate
-response was accepted, and held in the skid buffer while the shader accepts
-the candidate, is then judged against the new waiting state and acts. The
-specification drops it (Candidates and resume). The stage is held by a good
-resume whose command cannot leave, or by a final error response accepted in
-the same cycle as a resume that is to be dropped.
+``make formal`` passes all 21 tasks and took 9 minutes with four tasks at a
+time on a loaded machine. ``return`` ``resume`` passes since the return unit
+judges a resume against the slot state when it is accepted. Before that
+change its counterexample showed a design fault. The unit judged a resume at
+its check stage, behind a two-entry skid buffer, so a resume sent before its
+candidate response was accepted, and held in the skid buffer while the
+shader accepted the candidate, was judged against the new waiting state and
+acted. The specification drops it (Candidates and resume).
 
 Not covered
 -----------
