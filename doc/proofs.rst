@@ -42,6 +42,13 @@ Reductions
   lines 5 to 7 outside it, so set 0 holds three lines and evicts. Line data,
   ray data, the mode and the triangle mask are tied to zero. The slot, kind,
   line and half of each pick stay free.
+- The fetch harness assumes that the scheduler picks a slot only while the
+  slot has no visit in the unit, that the memory sends exactly the beats of
+  each accepted read (four for a line, two for a record half, RLAST on the
+  last, bursts of different IDs interleaved, an error on any beat), that a
+  pipe returns one credit for each line it was handed in an earlier cycle,
+  and that INVALIDATE is written only while the unit is idle. ARREADY, the
+  error port's ready and the picks are otherwise free.
 - The fetch tasks ``waiters``, ``lines`` and ``bursts`` are proved by
   k-induction (smtbmc with yices, induction depth 4). Each asserts
   strengthening invariants beside its properties: every visit in the unit is
@@ -203,9 +210,13 @@ Not covered
 - The stack manager (fill after the spill's write response, no entry lost
   or duplicated) has no proof. Its concurrent assertions run in simulation
   only.
-- The fetch proofs are of safety only. No task bounds the time from a miss
-  to its delivery, and the rule that holds a released overflow ray back
-  from the last free register when S1 may take it only affects progress.
+- The fetch proofs are of safety only. They show that no visit is lost or
+  delivered twice, but no task bounds the time from a pick to its delivery.
+  A trial task with 3 slots and 2 registers, asserting a bound of 100 cycles
+  while the memory, the pipes and the error port never stall, did not
+  finish within the limit on abc pdr. The rule that holds a released
+  overflow ray back from the last free register when S1 may take it only
+  affects progress, so no fetch task checks it.
 - The fetch harness checks no line data, because the data is tied to zero.
   A wrong way is caught only through the tags (``lines``).
 
