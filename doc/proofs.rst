@@ -41,7 +41,9 @@ Reductions
   where it is never used. Lines 0 to 4 lie in the window and
   lines 5 to 7 outside it, so set 0 holds three lines and evicts. Line data,
   ray data, the mode and the triangle mask are tied to zero. The slot, kind,
-  line and half of each pick stay free.
+  line and half of each pick stay free. Its tasks restate, as shadow
+  properties, what the unit's concurrent assertions ``credits_in_range``,
+  ``line_in_one_place`` and the ``waiter_*`` checks test in simulation.
 - The fetch harness assumes that the scheduler picks a slot only while the
   slot has no visit in the unit, that the memory sends exactly the beats of
   each accepted read (four for a line, two for a record half, RLAST on the
@@ -149,11 +151,12 @@ Results
      - abc pdr
      - proved
      - unbounded
-   * - Every pick leaves the fetch unit exactly once, as a hand-off to the
+   * - Every pick leaves the fetch unit at most once, as a hand-off to the
        pipe of its kind or as an ending (WINDOW for a line outside the
        window, AXI_READ for one inside), with its line and, for a record, its
-       half. A slot joins a waiter list once and is delivered from the
-       register it joined. A new register starts with an empty list, and a
+       half. Until it leaves it is held in exactly one place (a stage, a
+       waiter list or the overflow list). A slot joins a waiter list once and
+       is delivered from the register it joined. A new register starts with an empty list, and a
        register is released at its last waiter's delivery.
      - ``fetch`` ``waiters``, ``waiters_regs4``
      - 4 slots, 2 or 4 registers
