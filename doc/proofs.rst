@@ -30,13 +30,47 @@ Reductions
   to meet on one slot, register or line. The return unit and the scheduler
   run with 2 slots and the miss registers with 2 registers and 4 lines,
   because the first runs with 4 slots and 4 registers did not finish within
-  the limit.
+  the limit. With 4 miss registers the progress task is proved
+  (``progress_regs4``), and the order task still did not finish within the
+  limit.
+- The fetch harness runs the whole fetch unit (tags, data RAM, miss
+  registers, waiter lists, replay, overflow list, S1 to S4 and the credits)
+  with 4 slots, 2 sets of 2 ways and pipe FIFO depths of 2 (box), 3
+  (triangle) and 2 (transform). Each proof task runs with 2 miss registers,
+  where the overflow list holds two rays, and again with 4 (``_regs4``),
+  where it is never used. Lines 0 to 4 lie in the window and
+  lines 5 to 7 outside it, so set 0 holds three lines and evicts. Line data,
+  ray data, the mode and the triangle mask are tied to zero. The slot, kind,
+  line and half of each pick stay free. Its tasks restate, as shadow
+  properties, what the unit's concurrent assertions ``credits_in_range``,
+  ``line_in_one_place`` and the ``waiter_*`` checks test in simulation.
+- The fetch harness assumes that the scheduler picks a slot only while the
+  slot has no visit in the unit, that the memory sends exactly the beats of
+  each accepted read (four for a line, two for a record half, RLAST on the
+  last, bursts of different IDs interleaved, an error on any beat), that a
+  pipe returns one credit for each line it was handed in an earlier cycle,
+  and that INVALIDATE is written only while the unit is idle. ARREADY, the
+  error port's ready and the picks are otherwise free.
+- The fetch tasks ``waiters``, ``lines`` and ``bursts`` are proved by
+  k-induction (smtbmc with yices, induction depth 4). Each asserts
+  strengthening invariants beside its properties: every visit in the unit is
+  in exactly one place with its own kind, line and half, each waiter list is
+  a chain of distinct parked slots from its head (or the walk position) to
+  its tail, the register table and the AR queue follow the burst shadow, the
+  walk and the pending walk carry their register's line and error flag, and
+  a hit or a walk holds the way it reads. Without them abc pdr did not finish
+  these three tasks within the limit. The ``credits`` task needs no
+  strengthening and runs on abc pdr.
 - Progress tasks hold every ready input of the environment high and check a
   cycle bound. The other tasks leave every ready input free.
 - Each harness has a cover task that reaches, within 40 cycles, the events
   its assumptions could wrongly exclude (a resume command, a retired ray's
   response, a free, a dropped stale resume, an error burst, a pick after
-  several others).
+  several others). The fetch cover task reaches a merge into a register
+  whose read is outstanding (cycle 7), an overflow release (12), an
+  AXI_READ ending (13), a record's later delivery handed off from the line
+  buffer (15), each pipe holding its full FIFO depth (transform 16, box 18,
+  triangle 19) and an install that evicts a valid way (24).
 
 Results
 -------
@@ -72,7 +106,7 @@ Results
      - ``return`` ``resume``
      - 2 slots
      - abc pdr
-     - counterexample
+     - proved
      - unbounded
    * - The same, for resumes that do not quote the number of the slot's next
        candidate (stale handles, second commands, other slots), without
@@ -112,22 +146,63 @@ Results
    * - A read request leaves within 8 cycles of its allocation and a replay
        starts within 8 cycles of its last beat, when memory and replay never
        stall.
-     - ``mshr`` ``progress``
-     - 2 registers
+     - ``mshr`` ``progress``, ``progress_regs4``
+     - 2 or 4 registers
+     - abc pdr
+     - proved
+     - unbounded
+   * - Every pick leaves the fetch unit at most once, as a hand-off to the
+       pipe of its kind or as an ending (WINDOW for a line outside the
+       window, AXI_READ for one inside), with its line and, for a record, its
+       half. Until it leaves it is held in exactly one place (a stage, a
+       waiter list or the overflow list). A slot joins a waiter list once and
+       is delivered from the register it joined. A new register starts with an empty list, and a
+       register is released at its last waiter's delivery.
+     - ``fetch`` ``waiters``, ``waiters_regs4``
+     - 4 slots, 2 or 4 registers
+     - k-induction
+     - proved
+     - unbounded
+   * - A whole line that is valid in the tags is on no register that still
+       takes waiters, and no two such registers hold the same line or record
+       half. The lookup at S1 never finds a whole line in both places. A line
+       read from the data RAM at S2 is the line held in the way it reads.
+     - ``fetch`` ``lines``, ``lines_regs4``
+     - 4 slots, 2 or 4 registers, 2 sets of 2 ways
+     - k-induction
+     - proved
+     - unbounded
+   * - A register is allocated only when free, and its read request leaves
+       once, so an ID is reused only after the last beat of its burst, error
+       or not. The fetch unit drives the miss registers as the ``mshr``
+       harness assumes: a replay starts after the last beat with the burst's
+       error flag, the first delivery marks a started register, the release
+       comes with or after that mark once every beat has arrived, and an
+       instance waiter joins a live register. Every delivery carries its
+       burst's error flag.
+     - ``fetch`` ``bursts``, ``bursts_regs4``
+     - 4 slots, 2 or 4 registers
+     - k-induction
+     - proved
+     - unbounded
+   * - For each pipe, the credit count plus the lines in S3, in S4 and in the
+       pipe equals the pipe's FIFO depth. The count therefore never goes
+       below zero or above the depth, and a pipe never holds more lines than
+       its FIFO depth.
+     - ``fetch`` ``credits``, ``credits_regs4``
+     - 4 slots, 2 or 4 registers, depths 2, 3, 2
      - abc pdr
      - proved
      - unbounded
 
-``make formal`` passes 10 of the 11 tasks and takes 4 minutes with four
-tasks at a time. The counterexample of ``return`` ``resume`` is a design
-fault. The return
-unit judges a resume at its check stage, behind a two-entry skid buffer, and
-not in the cycle the resume is accepted. A resume sent before its candidate
-response was accepted, and held in the skid buffer while the shader accepts
-the candidate, is then judged against the new waiting state and acts. The
-specification drops it (Candidates and resume). The stage is held by a good
-resume whose command cannot leave, or by a final error response accepted in
-the same cycle as a resume that is to be dropped.
+``make formal`` passes all 21 tasks and took 9 minutes with four tasks at a
+time on a loaded machine. ``return`` ``resume`` passes since the return unit
+judges a resume against the slot state when it is accepted. Before that
+change its counterexample showed a design fault. The unit judged a resume at
+its check stage, behind a two-entry skid buffer, so a resume sent before its
+candidate response was accepted, and held in the skid buffer while the
+shader accepted the candidate, was judged against the new waiting state and
+acted. The specification drops it (Candidates and resume).
 
 Not covered
 -----------
@@ -135,12 +210,18 @@ Not covered
 - The return unit's progress bound assumes no retired rays. A resume waits at
   the check stage for every final error response accepted in its cycle, so a
   continuous stream of retired bad rays can hold resume commands back.
-- The fetch unit as a whole (waiter lists, tags, replay and the credits to
-  the pipes) and the stack manager (fill after the spill's write response,
-  no entry lost or duplicated) have no proof. Their concurrent assertions run
-  in simulation only.
-- The miss-register harness models the replay side as the fetch unit is
-  specified to drive it. It does not prove that the fetch unit drives it so.
+- The stack manager (fill after the spill's write response, no entry lost
+  or duplicated) has no proof. Its concurrent assertions run in simulation
+  only.
+- The fetch proofs are of safety only. They show that no visit is lost or
+  delivered twice, but no task bounds the time from a pick to its delivery.
+  A trial task with 3 slots and 2 registers, asserting a bound of 100 cycles
+  while the memory, the pipes and the error port never stall, did not
+  finish within the limit on abc pdr. The rule that holds a released
+  overflow ray back from the last free register when S1 may take it only
+  affects progress, so no fetch task checks it.
+- The fetch harness checks no line data, because the data is tied to zero.
+  A wrong way is caught only through the tags (``lines``).
 
 Mutant equivalence
 ------------------

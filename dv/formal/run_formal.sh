@@ -23,6 +23,16 @@ sched cover
 mshr order
 mshr progress
 mshr cover
+mshr progress_regs4
+fetch waiters
+fetch lines
+fetch bursts
+fetch credits
+fetch cover
+fetch waiters_regs4
+fetch lines_regs4
+fetch bursts_regs4
+fetch credits_regs4
 "
 
 run_task() {
