@@ -528,6 +528,15 @@ waiting, or whose sequence number differs from the last candidate's, is
 dropped and logged as BAD_RESUME. That includes a second command for the same
 candidate and a command sent before the candidate response was accepted.
 
+When a dropped command and an accepted final error response need the error
+log in the same cycle, the response's event goes first, and the response
+stream can pause for one cycle to let the command's event through. The
+BAD_RESUME event of a dropped command reaches the error log at most four
+cycles after the command is accepted, or at most three cycles after the
+command before it was passed to traversal control or logged, whichever is
+later. A dropped command therefore holds back the commands behind it by at
+most two cycles, even while final error responses are accepted every cycle.
+
 =========  ==================================================================
 Command    Effect
 =========  ==================================================================

@@ -288,14 +288,17 @@ module xrt_return
   logic candidate_taken;  // the shader accepts a candidate of a slot
   logic accept_final;
   logic final_event;
+  logic drop_refused;  // a resume to be dropped yields the log port
+  logic load_hold_q;  // load no response this cycle
   resp_t retire_resp;
 
   assign resp_valid = resp_valid_q;
   assign resp = resp_q;
 
   assign out_free = !resp_valid_q || resp_ready;
-  assign load_retire = out_free && retire_out_valid && (prefer_retire_q || !queue_out_valid);
-  assign load_slot = out_free && queue_out_valid && !load_retire;
+  assign load_retire = out_free && !load_hold_q && retire_out_valid
+      && (prefer_retire_q || !queue_out_valid);
+  assign load_slot = out_free && !load_hold_q && queue_out_valid && !load_retire;
   assign retire_out_ready = load_retire;
   assign queue_out_ready = load_slot;
 
@@ -310,7 +313,9 @@ module xrt_return
     if (!rst_n) begin
       resp_valid_q <= 1'b0;
       prefer_retire_q <= 1'b0;
+      load_hold_q <= 1'b0;
     end else begin
+      load_hold_q <= drop_refused && !load_hold_q;
       if (out_free) begin
         resp_valid_q <= load_retire || load_slot;
       end
@@ -402,7 +407,10 @@ module xrt_return
   end
 
   // A dropped resume yields the log port to a final response event, which
-  // has no buffer. It waits at most one cycle per accepted response.
+  // has no buffer. After the first refusal the response register loads
+  // nothing for a cycle, so the resume is refused at most twice and waits at
+  // most two cycles, even under a stream of final error responses.
+  assign drop_refused = check_valid && !check_good && final_event;
   assign bad_go = check_valid && !check_good && !final_event;
   assign check_ready = check_good ? cmd_in_ready : !final_event;
 
@@ -599,6 +607,13 @@ module xrt_return
 
   assert property (@(posedge clk) disable iff (!rst_n) (release_grant & ~release_ready) == '0)
   else $error("release grant without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(final_event && bad_go))
+  else $error("two log events in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_refused ##1 drop_refused |=> !drop_refused)
+  else $error("resume to be dropped refused the log port three cycles in a row");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
