@@ -23,6 +23,11 @@ module tb_return;
   // Cycles a logged event may wait behind resume commands that stall.
   localparam int EVENT_BOUND = 400;
 
+  // Latest log entry of a dropped resume, counted from the edge that takes
+  // it and from the edge that passes on or logs the resume before it
+  localparam int DROP_AFTER_ACCEPT = 4;
+  localparam int DROP_AFTER_PREVIOUS = 3;
+
   // DUT
 
   logic clk = 1'b0;
@@ -120,6 +125,17 @@ module tb_return;
 
   status_e retire_expect[tag_t];
   resume_cmd_t cmd_expect[$];
+
+  // Resumes in the order they were taken, until each is passed on or logged
+  typedef struct {
+    longint accepted;
+    bit     good;
+    longint resolved;  // edge of its command or log entry, -1 before
+    bit     late;
+  } resume_rec_t;
+
+  resume_rec_t resume_line[$];
+  longint line_previous;  // resolution of the last record removed, -1 for none
   err_event_t event_expect[$];
   longint event_time[$];
 
@@ -141,6 +157,7 @@ module tb_return;
   longint seen_busy_holds;
   longint seen_stalls;
   longint seen_fairness_checks;
+  longint seen_drop_waits;  // dropped resumes with none ahead that waited for the log port
 
   function automatic void model_reset();
     foreach (state[s]) begin
@@ -155,6 +172,8 @@ module tb_return;
     cmd_expect.delete();
     event_expect.delete();
     event_time.delete();
+    resume_line.delete();
+    line_previous = -1;
     finals_accepted = 0;
     perf_pulses = 0;
   endfunction
@@ -261,8 +280,14 @@ module tb_return;
   function automatic void take_resume(resume_t r);
     int slot;
     resume_cmd_t expected;
+    resume_rec_t record;
     slot = int'(r.handle.slot);
-    if (slot < SLOTS && state[slot] == WAITING && r.handle.seq == last_seq[slot]) begin
+    record.accepted = cycle;
+    record.resolved = -1;
+    record.late = 1'b0;
+    record.good = slot < SLOTS && state[slot] == WAITING && r.handle.seq == last_seq[slot];
+    resume_line.push_back(record);
+    if (record.good) begin
       expected.slot = r.handle.slot;
       expected.cmd = (r.cmd == CMD_ACCEPT || r.cmd == CMD_END) ? r.cmd : CMD_IGNORE;
       expected.t = r.t;
@@ -293,7 +318,81 @@ module tb_return;
     end
     event_expect.delete(index);
     event_time.delete(index);
-    if (e.code == ST_BAD_RESUME && int'(e.slot) < SLOTS) unresolved[e.slot]--;
+    if (e.code == ST_BAD_RESUME) begin
+      if (int'(e.slot) < SLOTS) unresolved[e.slot]--;
+      resolve_resume(1'b0);
+    end
+  endfunction
+
+  // RESUME ORDER CHECKS
+
+  // Deadline of the dropped resume at position index, or -1 while the resume
+  // before it is still outstanding
+  function automatic longint drop_deadline(int index);
+    longint previous;
+    longint deadline;
+    previous = index == 0 ? line_previous : resume_line[index-1].resolved;
+    if (index > 0 && previous < 0) return -1;
+    deadline = resume_line[index].accepted + DROP_AFTER_ACCEPT;
+    if (previous >= 0 && previous + DROP_AFTER_PREVIOUS > deadline) begin
+      deadline = previous + DROP_AFTER_PREVIOUS;
+    end
+    return deadline;
+  endfunction
+
+  function automatic void resolve_resume(bit good);
+    int index;
+    longint deadline;
+    longint previous;
+    index = -1;
+    foreach (resume_line[i]) begin
+      if (resume_line[i].good == good && resume_line[i].resolved < 0) begin
+        index = i;
+        break;
+      end
+    end
+    if (index < 0) begin
+      check(1'b0,
+            good ? "resume command without a good resume in line" :
+                         "BAD_RESUME entry without a dropped resume in line");
+      return;
+    end
+    resume_line[index].resolved = cycle;
+    if (!good) begin
+      deadline = drop_deadline(index);
+      check(deadline < 0 || cycle <= deadline, $sformatf(
+            "dropped resume taken at %0d logged at %0d, deadline %0d",
+            resume_line[index].accepted,
+            cycle,
+            deadline
+            ));
+      previous = index == 0 ? line_previous : resume_line[index-1].resolved;
+      if ((index == 0 || previous >= 0) && previous < resume_line[index].accepted &&
+          cycle > resume_line[index].accepted + 2) begin
+        seen_drop_waits++;
+      end
+    end
+    while (resume_line.size() > 0 && resume_line[0].resolved >= 0) begin
+      line_previous = resume_line[0].resolved;
+      void'(resume_line.pop_front());
+    end
+  endfunction
+
+  // The oldest dropped resume still to be logged must not be past its deadline.
+  function automatic void check_drop_deadline();
+    longint deadline;
+    foreach (resume_line[i]) begin
+      if (!resume_line[i].good && resume_line[i].resolved < 0) begin
+        deadline = drop_deadline(i);
+        if (deadline >= 0 && cycle > deadline && !resume_line[i].late) begin
+          check(1'b0, $sformatf(
+                "dropped resume taken at %0d not logged by %0d", resume_line[i].accepted, deadline
+                ));
+          resume_line[i].late = 1'b1;
+        end
+        break;
+      end
+    end
   endfunction
 
   // MONITOR
@@ -356,7 +455,9 @@ module tb_return;
             unresolved[expected.slot]--;
           end
         end
+        resolve_resume(1'b1);
       end
+      check_drop_deadline();
 
       if (free_valid) begin
         int slot;
@@ -566,7 +667,141 @@ module tb_return;
     cmd_ready = $urandom_range(99) < cmd_ready_percent;
   endtask
 
+  // DROPPED RESUME UNDER AN ERROR STREAM
+
+  // Intake retires a bad ray every cycle, so a final error response is
+  // accepted every cycle, while a stale resume and the good resumes behind
+  // it arrive back to back.
+  task automatic keep_retiring();
+    if (!retire_valid || retire_taken) begin
+      retire_valid = 1'b1;
+      retire.tag = next_tag++;
+      retire.status = status_e'($urandom_range(ST_BAD_ORIGIN, ST_MASK_ZERO));
+    end
+  endtask
+
+  function automatic bit first_waiting(int count);
+    for (int s = 0; s < count; s++) begin
+      if (state[s] != WAITING) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic drop_under_error_stream();
+    localparam int STREAM_SLOTS = 4;
+    localparam int STREAM_LIMIT = 200;
+    resume_t sequence_list[$];
+    resume_t next;
+    longint waits_before;
+    int cycles;
+
+    drive_idle();
+    resp_ready = 1'b1;
+    cmd_ready  = 1'b1;
+
+    // candidates of the first slots, accepted
+    for (int s = 0; s < STREAM_SLOTS; s++) begin
+      @(negedge clk);
+      state[s] = ACTIVE;
+      ray_tag[s] = next_tag++;
+      done = '0;
+      done.slot = slot_t'(s);
+      done.tag = ray_tag[s];
+      done.kind = RESP_CANDIDATE;
+      done.status = ST_HIT;
+      done.cand = random_hit();
+      message[s] = done;
+      done_valid = 1'b1;
+    end
+    @(negedge clk);
+    done_valid = 1'b0;
+    cycles = 0;
+    while (!first_waiting(
+        STREAM_SLOTS
+    ) && cycles < STREAM_LIMIT) begin
+      @(negedge clk);
+      cycles++;
+    end
+    check(first_waiting(STREAM_SLOTS), "stream candidates not accepted");
+
+    // a stale resume first, then good ones with a second stale one among them
+    next = '0;
+    next.cmd = CMD_IGNORE;
+    next.handle.slot = slot_t'(0);
+    next.handle.seq = last_seq[0] + seq_t'(3);
+    sequence_list.push_back(next);
+    for (int s = 1; s < STREAM_SLOTS; s++) begin
+      next.handle.slot = slot_t'(s);
+      next.handle.seq = last_seq[s];
+      next.cmd = CMD_ACCEPT;
+      next.t = $urandom;
+      sequence_list.push_back(next);
+      if (s == 1) begin
+        next.handle.seq = last_seq[s] + seq_t'(9);
+        next.cmd = CMD_END;
+        sequence_list.push_back(next);
+      end
+    end
+    next.handle.slot = slot_t'(0);
+    next.handle.seq = last_seq[0];
+    next.cmd = CMD_END;
+    sequence_list.push_back(next);
+
+    // the error stream runs before and after the resumes
+    waits_before = seen_drop_waits;
+    for (int c = 0; c < 8; c++) begin
+      @(negedge clk);
+      keep_retiring();
+    end
+    cycles = 0;
+    while ((sequence_list.size() > 0 || resume_valid) && cycles < STREAM_LIMIT) begin
+      @(negedge clk);
+      keep_retiring();
+      if (!resume_valid || resume_taken) begin
+        resume_valid = sequence_list.size() > 0;
+        if (resume_valid) resume = sequence_list.pop_front();
+      end
+      cycles++;
+    end
+    check(sequence_list.size() == 0 && !resume_valid, "stream resumes not taken");
+    for (int c = 0; c < 12; c++) begin
+      @(negedge clk);
+      keep_retiring();
+    end
+    retire_valid = 1'b0;
+
+    check(seen_drop_waits - waits_before >= 1, $sformatf(
+          "only %0d dropped resumes met a final error response", seen_drop_waits - waits_before));
+    check(resume_line.size() == 0, "stream resumes not passed on or logged");
+  endtask
+
   // TEST SEQUENCE
+
+  // Every ray ends, and every slot comes back.
+  task automatic drain();
+    int drain_cycles;
+    draining = 1'b1;
+    resp_ready_percent = 90;
+    cmd_ready_percent = 90;
+    done_percent = 50;
+    drain_cycles = 0;
+    do begin
+      @(negedge clk);
+      drive();
+      drain_cycles++;
+    end while (!(all_settled() && pick_slot(
+        ACTIVE
+    ) < 0) && drain_cycles < DRAIN_LIMIT);
+    done_valid = 1'b0;
+    repeat (4) @(negedge clk);
+
+    check(all_settled() && pick_slot(ACTIVE) < 0, $sformatf(
+          "not drained: %0d events, %0d commands, %0d retires outstanding",
+          event_expect.size(),
+          cmd_expect.size(),
+          retire_expect.size()
+          ));
+  endtask
 
   function automatic bit all_settled();
     for (int s = 0; s < SLOTS; s++) begin
@@ -578,7 +813,6 @@ module tb_return;
   endfunction
 
   initial begin
-    int drain_cycles;
     drive_idle();
     model_reset();
     next_tag = '0;
@@ -624,28 +858,9 @@ module tb_return;
       end
     end
 
-    // Drain: every ray ends, and every slot comes back.
-    draining = 1'b1;
-    resp_ready_percent = 90;
-    cmd_ready_percent = 90;
-    done_percent = 50;
-    drain_cycles = 0;
-    do begin
-      @(negedge clk);
-      drive();
-      drain_cycles++;
-    end while (!(all_settled() && pick_slot(
-        ACTIVE
-    ) < 0) && drain_cycles < DRAIN_LIMIT);
-    done_valid = 1'b0;
-    repeat (4) @(negedge clk);
-
-    check(all_settled() && pick_slot(ACTIVE) < 0, $sformatf(
-          "not drained: %0d events, %0d commands, %0d retires outstanding",
-          event_expect.size(),
-          cmd_expect.size(),
-          retire_expect.size()
-          ));
+    drain();
+    drop_under_error_stream();
+    drain();
     for (int s = 0; s < SLOTS; s++) begin
       check(state[s] == FREE, $sformatf("slot %0d not freed at the end", s));
     end
@@ -655,8 +870,8 @@ module tb_return;
     $display("candidates %0d, finals %0d, retires %0d, resumes %0d good %0d bad (%0d early)",
              seen_candidates, seen_finals, seen_retires, seen_good_resumes, seen_bad_resumes,
              seen_early_resumes);
-    $display("frees %0d, busy holds %0d, stalls %0d, fairness windows %0d", seen_frees,
-             seen_busy_holds, seen_stalls, seen_fairness_checks);
+    $display("frees %0d, busy holds %0d, stalls %0d, fairness windows %0d, dropped waits %0d",
+             seen_frees, seen_busy_holds, seen_stalls, seen_fairness_checks, seen_drop_waits);
     if (errors != 0 || seen_candidates < 1000 || seen_finals < 1000 || seen_retires < 200 ||
         seen_good_resumes < 500 || seen_bad_resumes < 200 || seen_early_resumes < 20 ||
         seen_busy_holds < 100 || seen_fairness_checks < 1000) begin
