@@ -35,8 +35,8 @@ Reductions
   cycle bound. The other tasks leave every ready input free.
 - Each harness has a cover task that reaches, within 40 cycles, the events
   its assumptions could wrongly exclude (a resume command, a retired ray's
-  response, a free, a dropped stale resume, an error burst, a pick after
-  several others).
+  response, a free, a dropped stale resume, a dropped resume refused twice by
+  error responses, an error burst, a pick after several others).
 
 Results
 -------
@@ -60,8 +60,8 @@ Results
      - proved
      - unbounded
    * - Every outstanding response, free and resume command leaves within 24
-       cycles when the shader and traversal never stall and no ray is
-       retired at intake.
+       cycles when the shader and traversal never stall, with rays retired at
+       intake in any cycle.
      - ``return`` ``progress``
      - 2 slots
      - abc pdr
@@ -72,12 +72,20 @@ Results
      - ``return`` ``resume``
      - 2 slots
      - abc pdr
-     - counterexample
+     - proved
      - unbounded
    * - The same, for resumes that do not quote the number of the slot's next
        candidate (stale handles, second commands, other slots), without
        retired rays.
      - ``return`` ``resume_stale``
+     - 2 slots
+     - abc pdr
+     - proved
+     - unbounded
+   * - A resume that is to be dropped is held at the check stage at most two
+       cycles in a row, whatever the shader, intake and traversal do. Every
+       return task checks it, and this one leaves every ready input free.
+     - ``return`` ``responses``
      - 2 slots
      - abc pdr
      - proved
@@ -119,22 +127,11 @@ Results
      - unbounded
 
 ``make formal`` passes 10 of the 11 tasks and takes 4 minutes with four
-tasks at a time. The counterexample of ``return`` ``resume`` is a design
-fault. The return
-unit judges a resume at its check stage, behind a two-entry skid buffer, and
-not in the cycle the resume is accepted. A resume sent before its candidate
-response was accepted, and held in the skid buffer while the shader accepts
-the candidate, is then judged against the new waiting state and acts. The
-specification drops it (Candidates and resume). The stage is held by a good
-resume whose command cannot leave, or by a final error response accepted in
-the same cycle as a resume that is to be dropped.
+tasks at a time.
 
 Not covered
 -----------
 
-- The return unit's progress bound assumes no retired rays. A resume waits at
-  the check stage for every final error response accepted in its cycle, so a
-  continuous stream of retired bad rays can hold resume commands back.
 - The fetch unit as a whole (waiter lists, tags, replay and the credits to
   the pipes) and the stack manager (fill after the spill's write response,
   no entry lost or duplicated) have no proof. Their concurrent assertions run

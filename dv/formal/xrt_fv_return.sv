@@ -281,15 +281,11 @@ module xrt_fv_return
 `ifdef FV_NO_EARLY_RESUME
   assume property (@(posedge clk) env_resume_ok);
 
-  // Final error responses of slots still hold the check stage, so retired
-  // rays add nothing here but state.
+  // Retired rays add nothing to this task but state.
   assume property (@(posedge clk) !retire_valid);
 `endif
 
 `ifdef FV_PROGRESS
-  // A resume waits at the check stage for every final error response that
-  // is accepted, so the bound needs a pause in the stream of retired rays.
-  assume property (@(posedge clk) !retire_valid);
   assume property (@(posedge clk) resp_ready);
   assume property (@(posedge clk) cmd_ready);
   assume property (@(posedge clk) slot_axi_busy == '0);
@@ -325,6 +321,26 @@ module xrt_fv_return
   assert property (@(posedge clk) cmd_ok);
 `endif
 
+  // A resume to be dropped is held at the check stage at most two cycles in
+  // a row, whatever the shader, intake and traversal do. The stage is read
+  // inside the unit because no port shows it.
+  logic drop_held;
+  logic [1:0] drop_wait_h;
+  logic drop_wait_ok;
+
+  assign drop_held = u_return.check_valid && !u_return.check_good && !u_return.check_ready;
+  assign drop_wait_ok = !rst_n || !drop_held || drop_wait_h < 2'd2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !drop_held) begin
+      drop_wait_h <= '0;
+    end else if (drop_wait_h != '1) begin
+      drop_wait_h <= drop_wait_h + 2'd1;
+    end
+  end
+
+  assert property (@(posedge clk) drop_wait_ok);
+
 `ifdef FV_PROGRESS
   // Every response, free and command within the bound
   logic progress_ok;
@@ -349,6 +365,7 @@ module xrt_fv_return
   cover property (@(posedge clk) rst_n && free_valid);
   cover property (@(posedge clk) rst_n && stale_dropped);
   cover property (@(posedge clk) rst_n && retire_open_h == (RETIRE_SEQ_W + 1)'(5));
+  cover property (@(posedge clk) rst_n && drop_held && drop_wait_h == 2'd1);
 `endif
 
 endmodule
