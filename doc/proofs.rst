@@ -65,12 +65,13 @@ Reductions
   cycle bound. The other tasks leave every ready input free.
 - Each harness has a cover task that reaches, within 40 cycles, the events
   its assumptions could wrongly exclude (a resume command, a retired ray's
-  response, a free, a dropped stale resume, an error burst, a pick after
-  several others). The fetch cover task reaches a merge into a register
-  whose read is outstanding (cycle 7), an overflow release (12), an
-  AXI_READ ending (13), a record's later delivery handed off from the line
-  buffer (15), each pipe holding its full FIFO depth (transform 16, box 18,
-  triangle 19) and an install that evicts a valid way (24).
+  response, a free, a dropped stale resume, a dropped resume refused twice by
+  error responses, an error burst, a pick after several others). The fetch
+  cover task reaches a merge into a register whose read is outstanding
+  (cycle 7), an overflow release (12), an AXI_READ ending (13), a record's
+  later delivery handed off from the line buffer (15), each pipe holding its
+  full FIFO depth (transform 16, box 18, triangle 19) and an install that
+  evicts a valid way (24).
 
 Results
 -------
@@ -94,8 +95,8 @@ Results
      - proved
      - unbounded
    * - Every outstanding response, free and resume command leaves within 24
-       cycles when the shader and traversal never stall and no ray is
-       retired at intake.
+       cycles when the shader and traversal never stall, with rays retired at
+       intake in any cycle.
      - ``return`` ``progress``
      - 2 slots
      - abc pdr
@@ -112,6 +113,14 @@ Results
        candidate (stale handles, second commands, other slots), without
        retired rays.
      - ``return`` ``resume_stale``
+     - 2 slots
+     - abc pdr
+     - proved
+     - unbounded
+   * - A resume that is to be dropped is held at the check stage at most two
+       cycles in a row, whatever the shader, intake and traversal do. Every
+       return task checks it, and this one leaves every ready input free.
+     - ``return`` ``responses``
      - 2 slots
      - abc pdr
      - proved
@@ -207,9 +216,6 @@ acted. The specification drops it (Candidates and resume).
 Not covered
 -----------
 
-- The return unit's progress bound assumes no retired rays. A resume waits at
-  the check stage for every final error response accepted in its cycle, so a
-  continuous stream of retired bad rays can hold resume commands back.
 - The stack manager (fill after the spill's write response, no entry lost
   or duplicated) has no proof. Its concurrent assertions run in simulation
   only.
