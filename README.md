@@ -102,7 +102,7 @@ register values, so its cycle counts differ slightly.
 | mutants (30 deliberate one-line faults, each against its test) | 29 killed, 1 waived with its reason | at most 2 waived | `mutants` |
 | Murphi protocol models | 7 of 7 pass (the longest 156 s) | all | `model` |
 | timing at the ASAP7 slow corner, whole top flattened | met with 62 ps to spare by the layout estimate; 727,114 cells; netlist before repair -468.6 ps on the stack's event stage | 2.604 ns | `synth` |
-| unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no violation, meet setup and hold at both corners and are proved equal (worst WC setup +102.4 ps on xrt_stack, worst hold +7.2 ps at BC on xrt_return) | every unit | `pnr` |
+| unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no violation, meet setup and hold at both corners and are proved equal (worst WC setup +102.4 ps on xrt_stack, worst hold +7.3 ps at BC on xrt_intake) | every unit | `pnr` |
 | synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (22,734 cycles, 104 s) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known | passes (37 cycles) | pass | `gate-reset` |
 | `make ci` on a clean clone, 8 cores | 43 minutes | about 30 minutes | `ci` |
@@ -181,7 +181,7 @@ port. Paths that cross units are covered by `make synth` only.
 | xrt_mem_port | 306.1 / 18.7 | 1099.8 / 16.0 | 3,777 | 0 | 498 / 1,763 | 0 | yes |
 | xrt_ctrl | 398.9 / 27.5 | 1152.0 / 20.9 | 15,373 | 0 | 2,207 / 4,067 | 0 | yes |
 | xrt_sched | 769.6 / 30.8 | 1287.1 / 15.6 | 28,385 | 2 | 3,563 / 7,724 | 0 | yes |
-| xrt_return | 643.5 / 20.0 | 1305.2 / 7.2 | 26,465 | 8 | 3,667 / 10,660 | 0 | yes |
+| xrt_return | 229.2 / 23.9 | 1314.8 / 15.6 | 26,269 | 8 | 3,652 / 10,616 | 0 | yes |
 | xrt_trav | 356.7 / 32.4 | 810.2 / 9.2 | 38,118 | 24 | 4,856 / 27,322 | 0 | yes |
 | xrt_intake | 370.4 / 36.0 | 1217.3 / 7.3 | 48,469 | 0 | 6,754 / 11,810 | 0 | yes, with reads past an array end free |
 | xrt_raystore | 1350.7 / 38.8 | 1500.0 / 17.4 | 19,816 | 40 | 2,111 / 46,225 | 0 | yes |
