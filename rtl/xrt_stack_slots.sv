@@ -185,9 +185,10 @@ module xrt_stack_slots
       next.fill_wait  = 1'b0;
       next.fill_ready = 1'b0;
     end else if (event_in.fill) begin
-      // the event's own spill counts as earlier than its fill
+      // The event's own spill counts as earlier than its fill. A fault that
+      // reached the slot after the event was judged cancels the fill.
       next.fill_wait  = count_next != '0;
-      next.fill_ready = count_next == '0;
+      next.fill_ready = (count_next == '0) && (now.fault == FAULT_NONE) && !faulted;
     end else if (now.fill_wait && (count_next == '0)) begin
       // the last earlier B response is in, so the fill may issue unless the
       // ray has a fault by now
