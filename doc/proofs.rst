@@ -38,6 +38,47 @@ Reductions
   response, a free, a dropped stale resume, an error burst, a pick after
   several others).
 
+Stack manager
+~~~~~~~~~~~~~
+
+The stack harness drives the unit as traversal control does and answers its
+spills and fills with a memory model. The unit runs with 2 slots and a ring
+of 4 entries, so a half and a spill block hold two entries, and with a stack
+limit of 64, which keeps 32 blocks per slot. The depth and block fields keep
+their full widths. The unit's own queues (8 spills, 64 open writes, 8
+landings) are fixed in the RTL and cannot be reduced through the
+configuration.
+
+- Traversal control sends one step of a ray at a time, two cycles after a
+  grant that saw hold low and no recorded fault. Pushes of one to three
+  entries, pops, BLAS entry and BLAS exit are separate operations. A pop waits
+  for its response, and a parked pop for its wake, after which the ray
+  retries or ends. A ray ends only while no pop response is due, and its slot
+  takes a new ray once ``slot_axi_busy`` has been seen low. Stacks are kept
+  to 8 entries (blocks 0 to 3).
+- Every pushed entry is zero except one marked entry (0x80000001), which the
+  environment may place once per run at any push of either slot. The shadow
+  keeps its slot and position, or notes that the unit holds it as the
+  continuation. The checks read bits 31 and 0. The unit moves entries as whole
+  words and decides nothing on their value, so the marked entry stands for
+  every entry of every ray.
+- The memory takes a write only while fewer than 2 of its writes are open,
+  answers writes and fills in order, with any latency and any error. A fill
+  returns any data for a block with an open write, a failed last write or no
+  write at all, for a block written while the fill is open, and with a read
+  error.
+- The window covers every block. Its bound registers have no reset and
+  constant inputs, so the front end folds them to their settled values.
+- abc pdr did not converge on either property. Runs of 3 to 8 minutes, some
+  with one ray, one open write, no BLAS operations or a depth of 6, were
+  stopped with the frame count still rising. The two tasks are therefore
+  bounded checks from reset, at the depths that fit the limit.
+- The cover task keeps one ray on slot 0 with no errors and no stalls, which
+  is a subset of the proof environment. Within 24 cycles it reaches a fill
+  request, a spill of the marked entry, the fill of its block after the write
+  response, the pop of the marked entry from that fill, a wake after a fill,
+  and a BLAS entry whose continuation is off chip.
+
 Results
 -------
 
@@ -117,6 +158,23 @@ Results
      - abc pdr
      - proved
      - unbounded
+   * - A fill reads a block only after every write of that block taken by
+       memory has its response, the last one without error. Spills and fills
+       name a block that the ray can hold, and a slot has one fill in flight.
+     - ``stack`` ``order``
+     - 2 slots, ring of 4, 8 entries
+     - abc bmc3
+     - no failure
+     - 15 cycles
+   * - Every pop is answered two cycles later, with an entry or parked, and a
+       retry is never parked. A popped entry is the marked one exactly when
+       the shadow has the marked entry on top, or as the held continuation.
+       A wake goes to a parked ray and says whether its pop was a BLAS exit.
+     - ``stack`` ``entries``
+     - 2 slots, ring of 4, 8 entries
+     - abc bmc3
+     - no failure
+     - 18 cycles
 
 ``make formal`` passes 10 of the 11 tasks and takes 4 minutes with four
 tasks at a time. The counterexample of ``return`` ``resume`` is a design
@@ -129,6 +187,15 @@ specification drops it (Candidates and resume). The stage is held by a good
 resume whose command cannot leave, or by a final error response accepted in
 the same cycle as a resume that is to be dropped.
 
+The stack harness found a fault, which is fixed in the RTL. When a spill
+write error reached a slot while one of its events was asking for a fill,
+the fault was recorded but the fill was still made ready, so it was issued
+for the block whose write had failed. The landing was discarded because the
+ray had a fault, so no entry was corrupted, but the read was wasted and broke
+the rule that a fill reads only a stored block (``fill_of_stored_block``).
+The slot control now makes a fill ready only while the slot has no fault.
+Before that change the ``stack`` ``order`` task failed at cycle 13.
+
 Not covered
 -----------
 
@@ -136,9 +203,18 @@ Not covered
   the check stage for every final error response accepted in its cycle, so a
   continuous stream of retired bad rays can hold resume commands back.
 - The fetch unit as a whole (waiter lists, tags, replay and the credits to
-  the pipes) and the stack manager (fill after the spill's write response,
-  no entry lost or duplicated) have no proof. Their concurrent assertions run
-  in simulation only.
+  the pipes) has no proof. Its concurrent assertions run in simulation only.
+- The stack proofs are bounded. The cover task finds the first fill request
+  at cycle 13, the fill of a spilled marked entry at cycle 14 and the first
+  pop of a filled entry at cycle 19, so the bounds reach the first fills of a
+  ray but no pop of an entry that came back from memory. That pop is checked
+  only in simulation. The stack's own concurrent assertions
+  (``no_block_lost``, ``no_block_twice`` and the others) are not part of the
+  proofs.
+- The stack order task checks each block. A fill may be issued while a
+  later spill of another block of the same ray is still open, which the
+  specification allows, so the rule that a fill waits for every earlier
+  write of its ray is checked only in simulation (``fill_after_writes``).
 - The miss-register harness models the replay side as the fetch unit is
   specified to drive it. It does not prove that the fetch unit drives it so.
 

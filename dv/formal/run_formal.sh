@@ -23,7 +23,11 @@ sched cover
 mshr order
 mshr progress
 mshr cover
+stack order
+stack entries
+stack cover
 "
+# The stack order and entries tasks are bounded checks of 15 and 18 cycles.
 
 run_task() {
   local harness=$1 task=$2 name=$1_$2 start rc status
