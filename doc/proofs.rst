@@ -71,13 +71,19 @@ configuration.
   constant inputs, so the front end folds them to their settled values.
 - abc pdr did not converge on either property. Runs of 3 to 8 minutes, some
   with one ray, one open write, no BLAS operations or a depth of 6, were
-  stopped with the frame count still rising. The two tasks are therefore
-  bounded checks from reset, at the depths that fit the limit.
-- The cover task keeps one ray on slot 0 with no errors and no stalls, which
-  is a subset of the proof environment. Within 24 cycles it reaches a fill
-  request, a spill of the marked entry, the fill of its block after the write
-  response, the pop of the marked entry from that fill, a wake after a fill,
-  and a BLAS entry whose continuation is off chip.
+  stopped with the frame count still rising. The tasks are therefore bounded
+  checks from reset, at the depths that fit the limit.
+- A quiet environment keeps one ray on slot 0 with no AXI errors and no
+  stalls. Its traces are traces of the full environment. The ``order_quiet``
+  and ``entries_quiet`` tasks also leave out BLAS entry and exit, which makes
+  each cycle cheaper for the solver and lets the bound reach the pops of
+  filled entries.
+- The cover task uses the quiet environment with BLAS operations. Within 24
+  cycles it reaches a fill request, a spill of the marked entry, the fill of
+  its block after the write response, the pop of the marked entry from that
+  fill, a wake after a fill, and a BLAS entry whose continuation is off chip.
+  The ``cover_tlas`` task reaches the same events without BLAS operations,
+  at the same cycles, except the BLAS entry.
 
 Results
 -------
@@ -170,11 +176,26 @@ Results
        retry is never parked. A popped entry is the marked one exactly when
        the shadow has the marked entry on top, or as the held continuation.
        A wake goes to a parked ray and says whether its pop was a BLAS exit.
+       Spills and fills name a block that the ray can hold.
      - ``stack`` ``entries``
      - 2 slots, ring of 4, 8 entries
      - abc bmc3
      - no failure
-     - 18 cycles
+     - 17 cycles
+   * - The ``order`` properties for one ray in TLAS mode, with no errors or
+       stalls.
+     - ``stack`` ``order_quiet``
+     - 2 slots, ring of 4, 8 entries
+     - abc bmc3
+     - no failure
+     - 21 cycles
+   * - The ``entries`` properties for one ray in TLAS mode, with no errors or
+       stalls.
+     - ``stack`` ``entries_quiet``
+     - 2 slots, ring of 4, 8 entries
+     - abc bmc3
+     - no failure
+     - 21 cycles
 
 ``make formal`` passes 10 of the 11 tasks and takes 4 minutes with four
 tasks at a time. The counterexample of ``return`` ``resume`` is a design
@@ -205,16 +226,20 @@ Not covered
 - The fetch unit as a whole (waiter lists, tags, replay and the credits to
   the pipes) has no proof. Its concurrent assertions run in simulation only.
 - The stack proofs are bounded. The cover task finds the first fill request
-  at cycle 13, the fill of a spilled marked entry at cycle 14 and the first
-  pop of a filled entry at cycle 19, so the bounds reach the first fills of a
-  ray but no pop of an entry that came back from memory. That pop is checked
-  only in simulation. The stack's own concurrent assertions
+  at cycle 13, the fill of a spilled marked entry at cycle 14, the first pop
+  of a filled entry at cycle 19 and a wake after a fill at cycle 23. With
+  both slots, errors, stalls and BLAS operations the bounds reach the first
+  fills of a ray but no pop of an entry that came back from memory. Such pops
+  are checked by ``entries_quiet`` only for one ray in TLAS mode, and
+  otherwise in simulation. The stack's own concurrent assertions
   (``no_block_lost``, ``no_block_twice`` and the others) are not part of the
   proofs.
 - The stack order task checks each block. A fill may be issued while a
   later spill of another block of the same ray is still open, which the
   specification allows, so the rule that a fill waits for every earlier
   write of its ray is checked only in simulation (``fill_after_writes``).
+- The stack harness keeps every block inside the window, so spills and
+  fills outside it (WINDOW endings) are not exercised.
 - The miss-register harness models the replay side as the fetch unit is
   specified to drive it. It does not prove that the fetch unit drives it so.
 

@@ -24,10 +24,14 @@ mshr order
 mshr progress
 mshr cover
 stack order
+stack order_quiet
 stack entries
+stack entries_quiet
 stack cover
+stack cover_tlas
 "
-# The stack order and entries tasks are bounded checks of 15 and 18 cycles.
+# The stack tasks are bounded checks: order 15 cycles, order_quiet 21,
+# entries 17, entries_quiet 21.
 
 run_task() {
   local harness=$1 task=$2 name=$1_$2 start rc status

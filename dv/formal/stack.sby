@@ -1,24 +1,31 @@
 [tasks]
-cover
+cover covers
+cover_tlas covers
 order
+order_quiet
 entries
+entries_quiet
 
 [options]
-order: mode bmc
+~covers: mode bmc
 order: depth 15
-entries: mode bmc
-entries: depth 18
-cover: mode cover
-cover: depth 24
+order_quiet: depth 21
+entries: depth 17
+entries_quiet: depth 21
+covers: mode cover
+covers: depth 24
 
 [engines]
-~cover: abc bmc3
-cover: smtbmc yices
+~covers: abc bmc3
+covers: smtbmc yices
 
 [script]
 order: read_slang -D SYNTHESIS -D FV_ORDER xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1r1w.sv xrt_fifo.sv xrt_rr_arb.sv xrt_stack_mem.sv xrt_stack_slots.sv xrt_stack.sv xrt_fv_stack.sv --top xrt_fv_stack
+order_quiet: read_slang -D SYNTHESIS -D FV_QUIET -D FV_TLAS_ONLY -D FV_ORDER xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1r1w.sv xrt_fifo.sv xrt_rr_arb.sv xrt_stack_mem.sv xrt_stack_slots.sv xrt_stack.sv xrt_fv_stack.sv --top xrt_fv_stack
 entries: read_slang -D SYNTHESIS -D FV_ENTRIES xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1r1w.sv xrt_fifo.sv xrt_rr_arb.sv xrt_stack_mem.sv xrt_stack_slots.sv xrt_stack.sv xrt_fv_stack.sv --top xrt_fv_stack
+entries_quiet: read_slang -D SYNTHESIS -D FV_QUIET -D FV_TLAS_ONLY -D FV_ENTRIES xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1r1w.sv xrt_fifo.sv xrt_rr_arb.sv xrt_stack_mem.sv xrt_stack_slots.sv xrt_stack.sv xrt_fv_stack.sv --top xrt_fv_stack
 cover: read_slang -D SYNTHESIS -D FV_COVER -D FV_QUIET xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1r1w.sv xrt_fifo.sv xrt_rr_arb.sv xrt_stack_mem.sv xrt_stack_slots.sv xrt_stack.sv xrt_fv_stack.sv --top xrt_fv_stack
+cover_tlas: read_slang -D SYNTHESIS -D FV_COVER -D FV_QUIET -D FV_TLAS_ONLY xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1r1w.sv xrt_fifo.sv xrt_rr_arb.sv xrt_stack_mem.sv xrt_stack_slots.sv xrt_stack.sv xrt_fv_stack.sv --top xrt_fv_stack
 prep -top xrt_fv_stack
 flatten
 memory_map

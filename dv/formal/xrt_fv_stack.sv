@@ -255,6 +255,9 @@ module xrt_fv_stack
     if (kind != OP_START) begin
       op_kind_ok = op_kind_ok && live_h[s] && fault_h[1][s] == FAULT_NONE;
     end
+`ifdef FV_TLAS_ONLY
+    op_kind_ok = op_kind_ok && kind != OP_ENTER && kind != OP_LEAVE;
+`endif
   end
 
   assign end_ok = !end_go || (int'(end_index) < NUM_SLOTS && live_h[end_index]
@@ -555,19 +558,23 @@ module xrt_fv_stack
 
   // PROPERTIES
 
+`ifndef FV_COVER
+  // Spills and fills name a block below the deepest stack, so the memory
+  // model's block index is exact.
+  logic block_ok;
+  assign block_ok = !rst_n || ((!spill_valid || (int'(spill_slot) < NUM_SLOTS
+      && int'(spill_block) < BLOCKS)) && (!fill_ar_valid || (int'(fill_ar_slot) < NUM_SLOTS
+      && int'(fill_ar_block) < BLOCKS)));
+  assert property (@(posedge clk) block_ok);
+`endif
+
 `ifdef FV_ORDER
   // A fill reads a block only once every accepted write of that block has its
   // response, the last one without error.
   logic fill_ok;
-  assign fill_ok = !rst_n || !ar_take || (int'(fill_ar_slot) < NUM_SLOTS
-      && int'(fill_ar_block) < BLOCKS && open_h[ar_index][ar_block_index] == '0
+  assign fill_ok = !rst_n || !ar_take || (open_h[ar_index][ar_block_index] == '0
       && !unknown_h[ar_index][ar_block_index]);
   assert property (@(posedge clk) fill_ok);
-
-  logic spill_ok;
-  assign spill_ok = !rst_n || !spill_valid || (int'(spill_slot) < NUM_SLOTS
-      && int'(spill_block) < BLOCKS);
-  assert property (@(posedge clk) spill_ok);
 
   // One fill per slot in flight
   logic one_fill_ok;
@@ -638,8 +645,10 @@ module xrt_fv_stack
   cover property (@(posedge clk) rst_n && mark_in_fill && mark_answered_h);
   cover property (@(posedge clk) rst_n && rsp_valid && rsp.popped && rsp_expect && mark_filled_h);
   cover property (@(posedge clk) rst_n && wake_take && mark_filled_h);
+`ifndef FV_TLAS_ONLY
   cover property (@(posedge clk) rst_n && rsp_valid && rsp.parked
       && pop_kind_h[rsp_index] == POP_ENTER && rsp_expect);
+`endif
 `endif
 
 endmodule
