@@ -14,8 +14,9 @@ concurrent assertions at the end of each unit, where they run in every
 simulation with assertions on.
 
 ``make formal`` runs every task of the table below, four at a time, each with
-a limit of 600 s. A task passes only when the engine proves every assertion,
-or reaches every cover point in a cover task. A counterexample, an undecided
+a limit of 600 s. A task passes only when the engine proves every assertion
+(to the stated depth for a bounded task), or reaches every cover point in a
+cover task. A counterexample, an undecided
 result, a tool error or the time limit fails the target. The last line counts
 the tasks that passed and failed.
 
@@ -72,6 +73,53 @@ Reductions
   later delivery handed off from the line buffer (15), each pipe holding its
   full FIFO depth (transform 16, box 18, triangle 19) and an install that
   evicts a valid way (24).
+
+Stack manager
+~~~~~~~~~~~~~
+
+The stack harness drives the unit as traversal control does and answers its
+spills and fills with a memory model. The unit runs with 2 slots and a ring
+of 4 entries, so a half and a spill block hold two entries, and with a stack
+limit of 64, which keeps 32 blocks per slot. The depth and block fields keep
+their full widths. The unit's own queues (8 spills, 64 open writes, 8
+landings) are fixed in the RTL and cannot be reduced through the
+configuration.
+
+- Traversal control sends one step of a ray at a time, two cycles after a
+  grant that saw hold low and no recorded fault. Pushes of one to three
+  entries, pops, BLAS entry and BLAS exit are separate operations. A pop waits
+  for its response, and a parked pop for its wake, after which the ray
+  retries or ends. A ray ends only while no pop response is due, and its slot
+  takes a new ray once ``slot_axi_busy`` has been seen low. Stacks are kept
+  to 8 entries (blocks 0 to 3).
+- Every pushed entry is zero except one marked entry (0x80000001), which the
+  environment may place once per run at any push of either slot. The shadow
+  keeps its slot and position, or notes that the unit holds it as the
+  continuation. The checks read bits 31 and 0. The unit moves entries as whole
+  words and decides nothing on their value, so the marked entry stands for
+  every entry of every ray.
+- The memory takes a write only while fewer than 2 of its writes are open,
+  answers writes and fills in order, with any latency and any error. A fill
+  returns any data for a block with an open write, a failed last write or no
+  write at all, for a block written while the fill is open, and with a read
+  error.
+- The window covers every block. Its bound registers have no reset and
+  constant inputs, so the front end folds them to their settled values.
+- abc pdr did not converge on either property. Runs of 3 to 8 minutes, some
+  with one ray, one open write, no BLAS operations or a depth of 6, were
+  stopped with the frame count still rising. The tasks are therefore bounded
+  checks from reset, at the depths that fit the limit.
+- A quiet environment keeps one ray on slot 0 with no AXI errors and no
+  stalls. Its traces are traces of the full environment. The ``order_quiet``
+  and ``entries_quiet`` tasks also leave out BLAS entry and exit, which makes
+  each cycle cheaper for the solver and lets the bound reach the pops of
+  filled entries.
+- The cover task uses the quiet environment with BLAS operations. Within 24
+  cycles it reaches a fill request, a spill of the marked entry, the fill of
+  its block after the write response, the pop of the marked entry from that
+  fill, a wake after a fill, and a BLAS entry whose continuation is off chip.
+  The ``cover_tlas`` task reaches the same events without BLAS operations,
+  at the same cycles, except the BLAS entry.
 
 Results
 -------
@@ -203,9 +251,41 @@ Results
      - abc pdr
      - proved
      - unbounded
+   * - A fill reads a block only after every write of that block taken by
+       memory has its response, the last one without error. Spills and fills
+       name a block that the ray can hold, and a slot has one fill in flight.
+     - ``stack`` ``order``
+     - 2 slots, ring of 4, 8 entries
+     - abc bmc3
+     - no failure
+     - 15 cycles
+   * - Every pop is answered two cycles later, with an entry or parked, and a
+       retry is never parked. A popped entry is the marked one exactly when
+       the shadow has the marked entry on top, or as the held continuation.
+       A wake goes to a parked ray and says whether its pop was a BLAS exit.
+       Spills and fills name a block that the ray can hold.
+     - ``stack`` ``entries``
+     - 2 slots, ring of 4, 8 entries
+     - abc bmc3
+     - no failure
+     - 17 cycles
+   * - The ``order`` properties for one ray in TLAS mode, with no errors or
+       stalls.
+     - ``stack`` ``order_quiet``
+     - 2 slots, ring of 4, 8 entries
+     - abc bmc3
+     - no failure
+     - 21 cycles
+   * - The ``entries`` properties for one ray in TLAS mode, with no errors or
+       stalls.
+     - ``stack`` ``entries_quiet``
+     - 2 slots, ring of 4, 8 entries
+     - abc bmc3
+     - no failure
+     - 21 cycles
 
-``make formal`` passes all 21 tasks and took 9 minutes with four tasks at a
-time on a loaded machine. ``return`` ``resume`` passes since the return unit
+``make formal`` passes all 27 tasks, 21 of them unbounded proofs or cover
+tasks and the six stack tasks bounded as stated. ``return`` ``resume`` passes since the return unit
 judges a resume against the slot state when it is accepted. Before that
 change its counterexample showed a design fault. The unit judged a resume at
 its check stage, behind a two-entry skid buffer, so a resume sent before its
@@ -213,12 +293,18 @@ candidate response was accepted, and held in the skid buffer while the
 shader accepted the candidate, was judged against the new waiting state and
 acted. The specification drops it (Candidates and resume).
 
+The stack harness found a fault, which is fixed in the RTL. When a spill
+write error reached a slot while one of its events was asking for a fill,
+the fault was recorded but the fill was still made ready, so it was issued
+for the block whose write had failed. The landing was discarded because the
+ray had a fault, so no entry was corrupted, but the read was wasted and broke
+the rule that a fill reads only a stored block (``fill_of_stored_block``).
+The slot control now makes a fill ready only while the slot has no fault.
+Before that change the ``stack`` ``order`` task failed at cycle 13.
+
 Not covered
 -----------
 
-- The stack manager (fill after the spill's write response, no entry lost
-  or duplicated) has no proof. Its concurrent assertions run in simulation
-  only.
 - The fetch proofs are of safety only. They show that no visit is lost or
   delivered twice, but no task bounds the time from a pick to its delivery.
   A trial task with 3 slots and 2 registers, asserting a bound of 100 cycles
@@ -228,6 +314,21 @@ Not covered
   affects progress, so no fetch task checks it.
 - The fetch harness checks no line data, because the data is tied to zero.
   A wrong way is caught only through the tags (``lines``).
+- The stack proofs are bounded. The cover task finds the first fill request
+  at cycle 13, the fill of a spilled marked entry at cycle 14, the first pop
+  of a filled entry at cycle 19 and a wake after a fill at cycle 23. With
+  both slots, errors, stalls and BLAS operations the bounds reach the first
+  fills of a ray but no pop of an entry that came back from memory. Such pops
+  are checked by ``entries_quiet`` only for one ray in TLAS mode, and
+  otherwise in simulation. The stack's own concurrent assertions
+  (``no_block_lost``, ``no_block_twice`` and the others) are not part of the
+  proofs.
+- The stack order task checks each block. A fill may be issued while a
+  later spill of another block of the same ray is still open, which the
+  specification allows, so the rule that a fill waits for every earlier
+  write of its ray is checked only in simulation (``fill_after_writes``).
+- The stack harness keeps every block inside the window, so spills and
+  fills outside it (WINDOW endings) are not exercised.
 
 Mutant equivalence
 ------------------

@@ -33,7 +33,15 @@ fetch waiters_regs4
 fetch lines_regs4
 fetch bursts_regs4
 fetch credits_regs4
+stack order
+stack order_quiet
+stack entries
+stack entries_quiet
+stack cover
+stack cover_tlas
 "
+# The stack tasks are bounded checks: order 15 cycles, order_quiet 21,
+# entries 17, entries_quiet 21.
 
 run_task() {
   local harness=$1 task=$2 name=$1_$2 start rc status
