@@ -284,8 +284,9 @@ Results
      - no failure
      - 21 cycles
 
-``make formal`` passes all 27 tasks, 21 of them unbounded proofs or cover
-tasks and the six stack tasks bounded as stated. ``return`` ``resume`` passes since the return unit
+``make formal`` passes all 27 tasks. The four stack proof tasks are bounded
+at the depths in the table, and every other task is an unbounded proof or a
+cover task. ``return`` ``resume`` passes since the return unit
 judges a resume against the slot state when it is accepted. Before that
 change its counterexample showed a design fault. The unit judged a resume at
 its check stage, behind a two-entry skid buffer, so a resume sent before its
