@@ -102,7 +102,7 @@ register values, so its cycle counts differ slightly.
 | mutants (30 deliberate one-line faults, each against its test) | 29 killed, 1 waived with its reason | at most 2 waived | `mutants` |
 | Murphi protocol models | 7 of 7 pass (the longest 156 s) | all | `model` |
 | timing at the ASAP7 slow corner, whole top flattened | met with 62 ps to spare by the layout estimate; 727,114 cells; netlist before repair -468.6 ps on the stack's event stage | 2.604 ns | `synth` |
-| unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no violation, meet setup and hold at both corners and are proved equal (worst WC setup +102.4 ps on xrt_stack, worst hold +7.3 ps at BC on xrt_intake) | every unit | `pnr` |
+| unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no violation, meet setup and hold at both corners and are proved equal (worst WC setup +146.9 ps on xrt_stack, worst hold +7.3 ps at BC on xrt_intake) | every unit | `pnr` |
 | synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (22,734 cycles, 104 s) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known | passes (37 cycles) | pass | `gate-reset` |
 | `make ci` on a clean clone, 8 cores | 43 minutes | about 30 minutes | `ci` |
@@ -186,7 +186,7 @@ port. Paths that cross units are covered by `make synth` only.
 | xrt_intake | 370.4 / 36.0 | 1217.3 / 7.3 | 48,469 | 0 | 6,754 / 11,810 | 0 | yes, with reads past an array end free |
 | xrt_raystore | 1350.7 / 38.8 | 1500.0 / 17.4 | 19,816 | 40 | 2,111 / 46,225 | 0 | yes |
 | xrt_box | 342.6 / 40.7 | 1223.2 / 9.0 | 95,226 | 0 | 12,911 / 23,727 | 0 | yes |
-| xrt_stack | 102.4 / 30.0 | 934.4 / 8.2 | 112,415 | 20 | 15,320 / 38,572 | 0 | yes |
+| xrt_stack | 146.9 / 27.1 | 936.5 / 10.4 | 114,546 | 20 | 15,456 / 38,562 | 0 | yes |
 | xrt_fetch | 316.0 / 39.3 | 855.2 / 10.4 | 146,333 | 12 | 19,691 + 23,621 macros / 112,743 | 0 | yes |
 | xrt_xform | 399.9 / 22.9 | 1517.9 / 7.8 | 146,275 | 0 | 19,501 / 34,657 | 0 | yes |
 | xrt_tri | 195.7 / 30.0 | 1428.9 / 7.5 | 209,667 | 0 | 28,486 / 52,102 | 0 | yes |
