@@ -98,10 +98,10 @@ register values, so its cycle counts differ slightly.
 | top-level cases, bit-exact against the reference model | 22 of 22 | all | `test` |
 | line and branch coverage of `rtl/` | 97.2% of line points, 99.2% of branch points | 90% each, met | `coverage` |
 | cover points of the test plan | 49 of 51; the three that depend on when a stack error arrives are hit in some builds only (known issues) | all | `coverage` |
-| proofs at small sizes | 11 of 11 tasks proved unbounded (2 slots, 2 miss registers) | all | `formal` |
+| proofs at small sizes | 27 of 27 tasks pass: unbounded proofs of the return unit and scheduler (2 slots), the miss registers (2 and 4 registers) and the fetch unit (4 slots, 2 and 4 registers), bounded stack proofs of 15 to 21 cycles (2 slots), and their cover tasks | all | `formal` |
 | mutants (30 deliberate one-line faults, each against its test) | 29 killed, 1 waived with its reason | at most 2 waived | `mutants` |
 | Murphi protocol models | 7 of 7 pass (the longest 156 s) | all | `model` |
-| timing at the ASAP7 slow corner, whole top flattened | met with 62 ps to spare by the layout estimate; 727,114 cells; netlist before repair -468.6 ps on the stack's event stage | 2.604 ns | `synth` |
+| timing at the ASAP7 slow corner, whole top flattened | met with 51 ps to spare by the layout estimate; 727,452 cells; netlist before repair -564.2 ps on the stack's event stage | 2.604 ns | `synth` |
 | unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no violation, meet setup and hold at both corners and are proved equal (worst WC setup +146.9 ps on xrt_stack, worst hold +7.3 ps at BC on xrt_intake) | every unit | `pnr` |
 | synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (22,734 cycles, 104 s) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known | passes (37 cycles) | pass | `gate-reset` |
