@@ -103,7 +103,7 @@ register values, so its cycle counts differ slightly.
 | Murphi protocol models | 7 of 7 pass (the longest 156 s) | all | `model` |
 | timing at the ASAP7 slow corner, whole top flattened | met with 51 ps to spare by the layout estimate; 727,452 cells; netlist before repair -564.2 ps on the stack's event stage | 2.604 ns | `synth` |
 | unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no violation, meet setup and hold at both corners and are proved equal (worst WC setup +146.9 ps on xrt_stack, worst hold +7.3 ps at BC on xrt_intake) | every unit | `pnr` |
-| synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (22,734 cycles, 104 s) | pass | `gate-test` |
+| synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (22,734 cycles, 96 s) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known | passes (37 cycles) | pass | `gate-reset` |
 | `make ci` on a clean clone, 8 cores | 43 minutes | about 30 minutes | `ci` |
 
