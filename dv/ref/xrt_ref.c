@@ -996,8 +996,8 @@ static uint64_t mix64(uint64_t x)
   return x ^ (x >> 31);
 }
 
-void xrt_policy(uint32_t seed, uint16_t tag, int cand_index, int kind, uint32_t prim_id,
-                float cand_t, int *cmd, float *t)
+void xrt_policy(uint32_t seed, int fixed_cmd, uint16_t tag, int cand_index, int kind,
+                uint32_t prim_id, float cand_t, int *cmd, float *t)
 {
   uint64_t h = mix64(((uint64_t)seed << 32) ^ ((uint64_t)tag << 12) ^ (uint64_t)cand_index ^
                      ((uint64_t)prim_id << 40));
@@ -1010,6 +1010,8 @@ void xrt_policy(uint32_t seed, uint16_t tag, int cand_index, int kind, uint32_t 
     *cmd = XRT_CMD_END;
   else
     *cmd = 3;
+  if (fixed_cmd >= 0)
+    *cmd = fixed_cmd & 3;
 
   *t = 0.0f;
   if (kind == 1) {
@@ -1034,8 +1036,8 @@ int xrt_walk_ray(xrt_walk_t *w, const xrt_env_t *env, const xrt_ray_t *ray, uint
       cands[count] = resp;
     int cmd;
     float t;
-    xrt_policy(seed, ray->tag, count, resp.fields.prim_kind, resp.fields.prim_id, resp.fields.t,
-               &cmd, &t);
+    xrt_policy(seed, env->shader_cmd, ray->tag, count, resp.fields.prim_kind,
+               resp.fields.prim_id, resp.fields.t, &cmd, &t);
     count++;
     xrt_walk_resume(w, cmd, t);
   }

@@ -128,6 +128,7 @@ typedef struct {
   uint32_t visit_limit;
   int stack_limit;          /* XRT_STACK_SPEC unless the ring-only option is built */
   int reread_is_visit;      /* re-read of a line after a triangle resume counts as a visit */
+  int shader_cmd;           /* every candidate gets this command, or -1 for the seeded policy */
 } xrt_env_t;
 
 /* WALK */
@@ -234,8 +235,8 @@ int  xrt_walk_run(xrt_walk_t *w, xrt_resp_t *out);
 void xrt_walk_resume(xrt_walk_t *w, int cmd, float t);
 
 /* Shader policy shared by the model and the testbench */
-void xrt_policy(uint32_t seed, uint16_t tag, int cand_index, int kind, uint32_t prim_id,
-                float cand_t, int *cmd, float *t);
+void xrt_policy(uint32_t seed, int fixed_cmd, uint16_t tag, int cand_index, int kind,
+                uint32_t prim_id, float cand_t, int *cmd, float *t);
 
 /* Whole ray under the policy: candidates into cands (up to max_cands), final into
    final. Returns the number of candidates. */

@@ -625,6 +625,73 @@ static int empty_slot(builder_t *b, uint32_t node_line)
   return xrt_rand(b->rng) % 4;
 }
 
+/* CHAIN */
+
+/* A chain of nodes along +z. Each node enters all four children, nearest
+   first: the next node of the chain, then three references that the walk
+   pushes. Past the last node the walk takes its children and then pops the
+   pushed references from the top. Every one of them is an empty node, which
+   the walk leaves again at once, except one procedural leaf, which is the
+   chain_candidate-th reference taken after the last node's line. */
+static void build_chain(builder_t *b, xrt_scene_t *scene)
+{
+  int length = (int)xrt_cfg_num(b->cfg, "chain_length", 6);
+  int candidate = (int)xrt_cfg_num(b->cfg, "chain_candidate", 0);
+  if (length < 1)
+    length = 1;
+
+  uint32_t empty = alloc_lines(b, 1);
+  uint8_t *line = line_ptr(b, empty);
+  for (int s = 0; s < 4; s++) {
+    for (int a = 0; a < 3; a++) {
+      wrf(&line[16 * a + 4 * s], INFINITY);
+      wrf(&line[48 + 16 * a + 4 * s], -INFINITY);
+    }
+    wr32(&line[96 + 4 * s], 0);
+  }
+
+  uint32_t *nodes = malloc(length * sizeof *nodes);
+  uint32_t (*refs)[4] = malloc(length * sizeof *refs);
+  for (int i = 0; i < length; i++) {
+    nodes[i] = alloc_lines(b, 1);
+    note_node(b, nodes[i], i);
+  }
+  for (int i = 0; i < length; i++)
+    for (int s = 0; s < 4; s++)
+      refs[i][s] = (s == 0 && i + 1 < length) ? nodes[i + 1] : empty;
+
+  /* references in the order the walk takes them after the last node */
+  if (candidate >= 0 && candidate < 1 + 3 * length) {
+    uint32_t leaf = (2u << 30) | (b->procedural_next++ & 0x3FFFFFFF);
+    if (candidate < 4)
+      refs[length - 1][candidate] = leaf;
+    else
+      refs[length - 2 - (candidate - 4) / 3][1 + (candidate - 4) % 3] = leaf;
+  }
+
+  /* child s spans z from s to 50, so the order is the slot order */
+  for (int i = 0; i < length; i++) {
+    line = line_ptr(b, nodes[i]);
+    for (int s = 0; s < 4; s++) {
+      float lo[3] = {-4.0f, -4.0f, (float)s}, hi[3] = {4.0f, 4.0f, 50.0f};
+      for (int a = 0; a < 3; a++) {
+        wrf(&line[16 * a + 4 * s], lo[a]);
+        wrf(&line[48 + 16 * a + 4 * s], hi[a]);
+      }
+      wr32(&line[96 + 4 * s], refs[i][s]);
+    }
+    fill_random(b, &line[112], 16);
+  }
+
+  scene->tlas_root = nodes[0];
+  for (int a = 0; a < 3; a++) {
+    scene->bounds_lo[a] = a < 2 ? -4.0f : 0.0f;
+    scene->bounds_hi[a] = a < 2 ? 4.0f : 50.0f;
+  }
+  free(nodes);
+  free(refs);
+}
+
 /* SCENE */
 
 int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
@@ -651,7 +718,9 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
   /* line 0 stays unused, so a zero reference is never a real node */
   alloc_lines(&b, 1);
 
-  if (!strcmp(kind, "blas")) {
+  if (!strcmp(kind, "chain")) {
+    build_chain(&b, scene);
+  } else if (!strcmp(kind, "blas")) {
     blas_t blas = build_blas(&b, blas_kind, 0);
     scene->tlas_root = blas.root;
     memcpy(scene->bounds_lo, blas.lo, sizeof blas.lo);
@@ -917,6 +986,7 @@ void xrt_scene_env(xrt_env_t *env, xrt_scene_t *scene, const xrt_cfg_t *cfg)
   env->stack_limit = (int)xrt_cfg_num(cfg, "stack_limit", XRT_STACK_SPEC);
 #endif
   env->reread_is_visit = (int)xrt_cfg_num(cfg, "reread_is_visit", 0);
+  env->shader_cmd = (int)xrt_cfg_num(cfg, "shader_cmd", -1);
 }
 
 /* RAYS */
@@ -1045,6 +1115,17 @@ void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t
       }
       ray->tmin = 0.0f;
       ray->flags = chance(&rng, 0.3) ? XRT_RF_CULL_BACK : 0;
+    } else if (!strcmp(kind, "chain")) {
+      /* along +z through the chain, every ray on the same walk */
+      ray->origin[0] = (float)uniform(&rng, -1, 1);
+      ray->origin[1] = (float)uniform(&rng, -1, 1);
+      ray->origin[2] = -10.0f;
+      ray->dir[0] = (float)uniform(&rng, -0.02, 0.02);
+      ray->dir[1] = (float)uniform(&rng, -0.02, 0.02);
+      ray->dir[2] = 1.0f;
+      ray->tmin = 0.0f;
+      ray->mask = 0xFF;
+      ray->flags = (uint16_t)xrt_cfg_num(cfg, "chain_flags", 0);
     } else if (!strcmp(kind, "planes")) {
       /* origins on integer slab planes, zero direction components of both signs */
       int size = (int)xrt_cfg_num(cfg, "grid", 6);

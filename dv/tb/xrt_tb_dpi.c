@@ -47,7 +47,8 @@ enum {
   COVER_FILL_ERROR_END,
   COVER_FILL_ERROR_LOG,
   COVER_BAD_MATRIX,
-  COVER_WRITE_ERROR_AFTER_END
+  COVER_WRITE_ERROR_AFTER_END,
+  COVER_FILL_ERROR_AFTER_END
 };
 
 /* Stack errors delivered to a slot whose ray has not yet given its final response */
@@ -335,9 +336,10 @@ void tb_stack_error(int code, long long address, long long issued)
   if (final_cycle[slot] >= issued) {
     add_event(code, -1, (uint32_t)address);
     stack_outcome[stack_kind(code)][1]++;
-    cover_pending |= 1u << (code == XRT_AXI_WRITE ? COVER_WRITE_ERROR_LOG : COVER_FILL_ERROR_LOG);
     if (code == XRT_AXI_WRITE)
-      cover_pending |= 1u << COVER_WRITE_ERROR_AFTER_END;
+      cover_pending |= 1u << COVER_WRITE_ERROR_LOG | 1u << COVER_WRITE_ERROR_AFTER_END;
+    else
+      cover_pending |= 1u << COVER_FILL_ERROR_LOG | 1u << COVER_FILL_ERROR_AFTER_END;
     after_end[stack_kind(code)]++;
     return;
   }
@@ -350,6 +352,13 @@ void tb_stack_error(int code, long long address, long long issued)
   p->addr[p->count] = (uint32_t)address;
   p->cycle[p->count] = now;
   p->count++;
+}
+
+/* The slot of a stack address gave a final response at or after cycle issued */
+int tb_slot_ended(long long address, long long issued)
+{
+  int slot = (int)(((uint64_t)address - scene.spill_base) / 1024) & 0xFF;
+  return final_cycle[slot] >= issued;
 }
 
 long tb_stack_outcome(int kind, int logged) { return stack_outcome[kind & 1][logged & 1]; }
@@ -457,8 +466,8 @@ int tb_check_resp(int kind, int tag, int slot, int seq, int status, int hit, uns
     compare_fields(tag, what, &want->fields, t, u, v, prim_id, prim_kind, front, inst_valid,
                    inst_id, user_id);
     float procedural_t;
-    xrt_policy(seed, (uint16_t)tag, e->next, want->fields.prim_kind, want->fields.prim_id,
-               want->fields.t, cmd, &procedural_t);
+    xrt_policy(seed, env.shader_cmd, (uint16_t)tag, e->next, want->fields.prim_kind,
+               want->fields.prim_id, want->fields.t, cmd, &procedural_t);
     *t_cmd = xrt_bits(procedural_t);
     e->next++;
     return 0;
