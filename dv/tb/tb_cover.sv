@@ -34,10 +34,11 @@ module tb_cover
     EV_FILL_ERROR_END        = 14,
     EV_FILL_ERROR_LOG        = 15,
     EV_BAD_MATRIX            = 16,
-    EV_WRITE_ERROR_AFTER_END = 17
+    EV_WRITE_ERROR_AFTER_END = 17,
+    EV_FILL_ERROR_AFTER_END  = 18
   } event_e;
 
-  localparam int EVENTS = 18;
+  localparam int EVENTS = 19;
 
   covergroup cg_model with function sample (int event_index);
     cp_event: coverpoint event_index {
@@ -59,6 +60,7 @@ module tb_cover
       bins fill_error_log = {EV_FILL_ERROR_LOG};
       bins bad_matrix = {EV_BAD_MATRIX};
       bins write_error_after_end = {EV_WRITE_ERROR_AFTER_END};
+      bins fill_error_after_end = {EV_FILL_ERROR_AFTER_END};
     }
   endgroup
 

@@ -49,6 +49,7 @@ module tb_top;
   import "DPI-C" function longint tb_stack_after_end(int kind);
   import "DPI-C" function longint tb_stack_gap_max();
   import "DPI-C" function void tb_mem_poison(longint address);
+  import "DPI-C" function int tb_slot_ended(longint address, longint issued);
   import "DPI-C" function int tb_optional_left();
   import "DPI-C" function longint tb_optional_count(int code);
   import "DPI-C" function longint tb_visit_slack(int kind);
@@ -95,6 +96,8 @@ module tb_top;
 
   // SHADER MODEL
 
+  typedef class axi_memory;
+
   class shader_model;
     int num_rays;
     int next_ray;
@@ -108,6 +111,10 @@ module tb_top;
     real dup_chance;
     int special_pending;
     bit trace;
+    int resume_wait;  // 1 spill write, 2 fill read
+    longint hold_max;
+    longint gave_up;  // answers sent after hold_max without the transfer
+    axi_memory memory;
 
     typedef struct {
       longint due;
@@ -133,6 +140,8 @@ module tb_top;
       delay_min = int'(tb_cfg("resume_delay_min", 0));
       delay_max = int'(tb_cfg("resume_delay", 8));
       dup_chance = tb_cfg("dup_resume", 0.0);
+      resume_wait = int'(tb_cfg("resume_wait", 0));
+      hold_max = longint'(tb_cfg("hold_max", 5000));
       special_pending = -1;
       first_request = -1;
       trace = $test$plusargs("trace");
@@ -196,15 +205,34 @@ module tb_top;
       end
     endfunction
 
+    // With resume_wait set, a candidate of a case ray is answered only once its
+    // slot has a stack transfer of that kind outstanding, so the ray cannot end
+    // before the unit has issued it. After hold_max cycles it is answered anyway.
+    function automatic bit transfer_open(resume_entry_t entry);
+      int slot;
+      if (resume_wait == 0 || entry.dup || entry.tag >= num_rays) return 1;
+      slot = (entry.handle >> 4) & 8'hFF;
+      if (resume_wait == 1) return memory.spill_open[slot] > 0;
+      return memory.fill_open[slot] > 0;
+    endfunction
+
     function automatic void resume_tick(bit fired);
       if (fired) begin
         if (current.dup) tb_expect_bad_resume(current.handle, current.cmd);
         else tb_resume_sent(current.tag);
         resume_valid = 0;
       end
-      if (!resume_valid && queue.size() > 0 && queue[0].due <= cycle) begin
-        current = queue.pop_front();
-        resume_valid = 1;
+      if (!resume_valid) begin
+        foreach (queue[i]) begin
+          if (queue[i].due > cycle) break;
+          if (transfer_open(queue[i]) || cycle >= queue[i].due + hold_max) begin
+            if (!transfer_open(queue[i])) gave_up++;
+            current = queue[i];
+            queue.delete(i);
+            resume_valid = 1;
+            break;
+          end
+        end
       end
     endfunction
 
@@ -266,6 +294,11 @@ module tb_top;
     longint b_addr, b_issued;
     real ar_chance, aw_chance, w_chance;
     real spill_error, fill_error, b_late;
+    bit b_hold, fill_hold;
+    longint hold_max;
+    longint gave_up;  // held responses sent after hold_max
+    int spill_open[256];  // AW accepted, B not yet delivered
+    int fill_open[256];  // AR accepted, R not yet delivered
     longint window_base, window_limit, spill_base;
     longint node_reads, fill_reads, spill_writes, beats;
     longint spill_errors, fill_errors;
@@ -278,6 +311,9 @@ module tb_top;
       spill_error = tb_cfg("spill_error", 0.0);
       fill_error = tb_cfg("fill_error", 0.0);
       b_late = tb_cfg("b_late", 0.0);
+      b_hold = tb_cfg("b_hold", 0) != 0;
+      fill_hold = tb_cfg("fill_hold", 0) != 0;
+      hold_max = longint'(tb_cfg("hold_max", 5000));
       spill_errors = 0;
       fill_errors = 0;
       window_base = tb_window_base();
@@ -295,6 +331,8 @@ module tb_top;
       w_queue.delete();
       b_queue.delete();
       foreach (node_busy[i]) node_busy[i] = 0;
+      foreach (spill_open[i]) spill_open[i] = 0;
+      foreach (fill_open[i]) fill_open[i] = 0;
       r_valid = 0;
       b_valid = 0;
       node_reads = 0;
@@ -302,6 +340,19 @@ module tb_top;
       spill_writes = 0;
       ar_seen = -1;
       aw_seen = -1;
+    endfunction
+
+    function automatic int slot_of(longint addr);
+      return int'(((addr - spill_base) >> 10) & 'hFF);
+    endfunction
+
+    // A held response waits for its ray's final response, at most hold_max cycles
+    function automatic bit held(bit hold, longint addr, longint issued);
+      return hold && tb_slot_ended(addr, issued) == 0 && cycle < issued + hold_max;
+    endfunction
+
+    function automatic void note_release(bit hold, longint addr, longint issued);
+      if (hold && tb_slot_ended(addr, issued) == 0) gave_up++;
     endfunction
 
     function automatic void check_ar(axi_ax_t ar);
@@ -365,6 +416,7 @@ module tb_top;
           tb_node_read(burst.addr);
         end else begin
           fill_reads++;
+          fill_open[slot_of(burst.addr)]++;
           if (draw(fill_error)) burst.error_beat = 0;
         end
         reads.push_back(burst);
@@ -383,6 +435,7 @@ module tb_top;
         reads[r_burst].sent++;
         if (reads[r_burst].sent == reads[r_burst].beats) begin
           if (reads[r_burst].id < 128) node_busy[reads[r_burst].id[6:0]] = 0;
+          if (reads[r_burst].id == AXI_ID_FILL) fill_open[slot_of(reads[r_burst].addr)]--;
           reads.delete(r_burst);
         end
         r_valid = 0;
@@ -397,6 +450,7 @@ module tb_top;
         entry.issued = aw_seen;
         aw_seen = -1;
         aw_queue.push_back(entry);
+        spill_open[slot_of(longint'(req.aw.addr))]++;
       end
       if (req.w_valid && w_ready) begin
         if (req.w.strb != '1 || !req.w.last) fail("W beat without full strobes or WLAST");
@@ -424,14 +478,17 @@ module tb_top;
       end
       if (b_valid && req.b_ready) begin
         b_valid = 0;
+        spill_open[slot_of(b_addr)]--;
         if (b.resp != AXI_RESP_OKAY) begin
           spill_errors++;
           tb_stack_error(int'(ST_AXI_WRITE), b_addr, b_issued);
         end
       end
-      if (!b_valid && b_queue.size() > 0 && b_queue[0].due <= cycle) begin
+      if (!b_valid && b_queue.size() > 0 && b_queue[0].due <= cycle &&
+          !held(b_hold, b_queue[0].addr, b_queue[0].issued)) begin
         b_entry_t entry;
         entry = b_queue.pop_front();
+        note_release(b_hold, entry.addr, entry.issued);
         b_valid = 1;
         b.id = entry.id;
         b.resp = entry.resp;
@@ -456,11 +513,14 @@ module tb_top;
           // fills share one ID, so only the oldest may return
           if (seen_fill) continue;
           seen_fill = 1;
+          if (held(fill_hold, reads[i].addr, reads[i].issued)) continue;
         end
         if (reads[i].due <= cycle) eligible.push_back(i);
       end
       if (eligible.size() == 0) return;
       r_burst = eligible[$urandom % eligible.size()];
+      if (reads[r_burst].id == AXI_ID_FILL)
+        note_release(fill_hold, reads[r_burst].addr, reads[r_burst].issued);
       status = tb_mem_read(reads[r_burst].addr + 32 * reads[r_burst].sent, data);
       r.id = reads[r_burst].id;
       r.data = data;
@@ -877,6 +937,9 @@ module tb_top;
     check_minimum("fill_log", tb_stack_outcome(1, 1));
     $display("stack errors after the ray's final response: %0d writes, %0d fills; longest wait from an error logged in flight to its final response %0d cycles",
              tb_stack_after_end(0), tb_stack_after_end(1), tb_stack_gap_max());
+    if (shader.resume_wait != 0 || memory.b_hold || memory.fill_hold)
+      $display("held for hold_max cycles and then released: %0d candidate answers, %0d stack responses",
+               shader.gave_up, memory.gave_up);
     check_minimum("write_after_end", tb_stack_after_end(0));
     check_minimum("fill_after_end", tb_stack_after_end(1));
     if (tb_reread_after_resume() < longint'(tb_cfg("expect_min_reread", 0)))
@@ -965,6 +1028,7 @@ module tb_top;
     void'($urandom(seed));
     shader = new(num_rays);
     memory = new();
+    shader.memory = memory;
     apb = new();
     watchdog = longint'(tb_cfg("watchdog", 40000));
     max_cycles = longint'(tb_cfg("max_cycles", 3000000));
