@@ -42,6 +42,8 @@ latency             a few rays at a time, latency of BLAS entry and exit
 spill_write_error   spill write errors beside node read errors of other rays
 spill_write_late    spill write errors with late write responses, some after the final response
 stack_fill_error    error responses on stack fill reads
+spill_write_ended   rays that end at a candidate while their spill write waits for its response
+stack_fill_ended    rays that end at a candidate while the refill of their spilled block is in flight
 bench               4,096 random rays against 1,024 instances
 bench_malformed     the benchmark with 10% malformed rays
 ==================  =========================================================
@@ -61,6 +63,28 @@ specification allows and nothing else:
   model.
 - Rays that a stack error ends early count only toward an upper bound of the
   visit counters.
+
+A stack error after the final response cannot be left to chance, because
+when the unit issues a spill or a refill is its own timing. The cases
+spill_write_ended and stack_fill_ended make it certain. Their scene is a
+chain of six nodes, each of which enters all four children and pushes three,
+so every ray reaches a depth of 18 and spills block 0. In spill_write_ended
+the next reference is a procedural leaf, and in stack_fill_ended it is
+taken by the pop that empties the ring's newer half, which starts the
+refill of block 0. The testbench then holds three things:
+
+- The shader answers the candidate only once the memory has accepted the
+  ray's spill write (or fill read) and not yet answered it. The answer ends
+  the ray, with end in spill_write_ended and with accept under
+  TERMINATE_ON_FIRST_HIT in stack_fill_ended.
+- The memory holds that write response (or fill data) until the slot's
+  final response has been accepted.
+- Every spill write (or fill read) of the case gets an error response.
+
+Each hold gives up after ``hold_max`` cycles (5,000), so a unit that never
+issues the transfer, or that waits for it before its final response, ends
+the case with a count below its minimum instead of a hang. Both cases
+require every one of their 48 rays to give its event.
 
 Targets
 -------
@@ -132,11 +156,13 @@ port: ``hit``, ``miss``, ``bad_origin``, ``bad_direction``,
 Event                              Cover point                                   Case
 =================================  ============================================  =================
 spill write error ends its ray     ``cg_model.cp_event.write_error_end``         spill_write_error
-spill write error only logged      ``cg_model.cp_event.write_error_log``         spill_write_late
-spill write error after its ray's  ``cg_model.cp_event.write_error_after_end``   spill_write_late
+spill write error only logged      ``cg_model.cp_event.write_error_log``         spill_write_ended
+spill write error after its ray's  ``cg_model.cp_event.write_error_after_end``   spill_write_ended
 final response
 fill read error ends its ray       ``cg_model.cp_event.fill_error_end``          stack_fill_error
-fill read error only logged        ``cg_model.cp_event.fill_error_log``          stack_fill_error
+fill read error only logged        ``cg_model.cp_event.fill_error_log``          stack_fill_ended
+fill read error after its ray's    ``cg_model.cp_event.fill_error_after_end``    stack_fill_ended
+final response
 any spill write error response     ``c_write_error``                             spill_write_error
 instance rejected by the matrix    ``cg_model.cp_event.bad_matrix``              tlas_opaque
 check
