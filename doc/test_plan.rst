@@ -42,8 +42,10 @@ latency             a few rays at a time, latency of BLAS entry and exit
 spill_write_error   spill write errors beside node read errors of other rays
 spill_write_late    spill write errors with late write responses, some after the final response
 stack_fill_error    error responses on stack fill reads
-spill_write_ended   rays that end at a candidate while their spill write waits for its response
-stack_fill_ended    rays that end at a candidate while the refill of their spilled block is in flight
+chain_write_end     every spill write fails while its ray still needs the block
+chain_write_log     every spill write fails after its ray ended at a candidate
+chain_fill_end      every fill fails while its ray still needs the block
+chain_fill_log      every fill fails after its ray ended at a candidate
 bench               4,096 random rays against 1,024 instances
 bench_malformed     the benchmark with 10% malformed rays
 ==================  =========================================================
@@ -64,27 +66,29 @@ specification allows and nothing else:
 - Rays that a stack error ends early count only toward an upper bound of the
   visit counters.
 
-A stack error after the final response cannot be left to chance, because
-when the unit issues a spill or a refill is its own timing. The cases
-spill_write_ended and stack_fill_ended make it certain. Their scene is a
-chain of six nodes, each of which enters all four children and pushes three,
-so every ray reaches a depth of 18 and spills block 0. In spill_write_ended
-the next reference is a procedural leaf, and in stack_fill_ended it is
-taken by the pop that empties the ring's newer half, which starts the
-refill of block 0. The testbench then holds three things:
+Which of these outcomes a stack error has depends on when the unit issues
+its spills and refills, so the four chain cases fix the outcome by the
+structure of the walk. Their scene is a chain of six nodes. Each node enters
+all four children and pushes three, so every ray reaches a depth of 18 and
+spills block 0. The pushed references are empty nodes, and one procedural
+leaf follows the last node:
 
-- The shader answers the candidate only once the memory has accepted the
-  ray's spill write (or fill read) and not yet answered it. The answer ends
-  the ray, with end in spill_write_ended and with accept under
-  TERMINATE_ON_FIRST_HIT in stack_fill_ended.
-- The memory holds that write response (or fill data) until the slot's
-  final response has been accepted.
-- Every spill write (or fill read) of the case gets an error response.
+- In chain_write_end and chain_fill_end the shader ignores the candidate, so
+  the ray must pop back into block 0 before it can end. Every spill write
+  (or fill) fails, and the error must end the ray with its stack code.
+- In chain_write_log the candidate comes straight after the spill, and in
+  chain_fill_log it is taken by the pop that empties the ring's newer half,
+  which starts the refill of block 0. The shader answers only once the
+  memory has accepted that write (or fill read), with end in
+  chain_write_log and with accept under TERMINATE_ON_FIRST_HIT in
+  chain_fill_log, and the memory holds the response until the final
+  response has been accepted. Every one of these errors must be only
+  logged.
 
 Each hold gives up after ``hold_max`` cycles (5,000), so a unit that never
 issues the transfer, or that waits for it before its final response, ends
-the case with a count below its minimum instead of a hang. Both cases
-require every one of their 48 rays to give its event.
+the case with a count below its minimum instead of a hang. Every chain case
+requires the event of all of its 48 rays.
 
 Targets
 -------
@@ -155,13 +159,13 @@ port: ``hit``, ``miss``, ``bad_origin``, ``bad_direction``,
 =================================  ============================================  =================
 Event                              Cover point                                   Case
 =================================  ============================================  =================
-spill write error ends its ray     ``cg_model.cp_event.write_error_end``         spill_write_error
-spill write error only logged      ``cg_model.cp_event.write_error_log``         spill_write_ended
-spill write error after its ray's  ``cg_model.cp_event.write_error_after_end``   spill_write_ended
+spill write error ends its ray     ``cg_model.cp_event.write_error_end``         chain_write_end
+spill write error only logged      ``cg_model.cp_event.write_error_log``         chain_write_log
+spill write error after its ray's  ``cg_model.cp_event.write_error_after_end``   chain_write_log
 final response
-fill read error ends its ray       ``cg_model.cp_event.fill_error_end``          stack_fill_error
-fill read error only logged        ``cg_model.cp_event.fill_error_log``          stack_fill_ended
-fill read error after its ray's    ``cg_model.cp_event.fill_error_after_end``    stack_fill_ended
+fill read error ends its ray       ``cg_model.cp_event.fill_error_end``          chain_fill_end
+fill read error only logged        ``cg_model.cp_event.fill_error_log``          chain_fill_log
+fill read error after its ray's    ``cg_model.cp_event.fill_error_after_end``    chain_fill_log
 final response
 any spill write error response     ``c_write_error``                             spill_write_error
 instance rejected by the matrix    ``cg_model.cp_event.bad_matrix``              tlas_opaque
