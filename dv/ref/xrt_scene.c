@@ -632,11 +632,14 @@ static int empty_slot(builder_t *b, uint32_t node_line)
    pushes. Past the last node the walk takes its children and then pops the
    pushed references from the top. Every one of them is an empty node, which
    the walk leaves again at once, except one procedural leaf, which is the
-   chain_candidate-th reference taken after the last node's line. */
+   chain_candidate-th reference taken after the last node's line. With
+   chain_push_at set, that reference is instead a node that pushes three
+   more empty nodes and then takes the procedural leaf. */
 static void build_chain(builder_t *b, xrt_scene_t *scene)
 {
   int length = (int)xrt_cfg_num(b->cfg, "chain_length", 6);
   int candidate = (int)xrt_cfg_num(b->cfg, "chain_candidate", 0);
+  int push_at = (int)xrt_cfg_num(b->cfg, "chain_push_at", -1);
   if (length < 1)
     length = 1;
 
@@ -650,27 +653,35 @@ static void build_chain(builder_t *b, xrt_scene_t *scene)
     wr32(&line[96 + 4 * s], 0);
   }
 
-  uint32_t *nodes = malloc(length * sizeof *nodes);
-  uint32_t (*refs)[4] = malloc(length * sizeof *refs);
-  for (int i = 0; i < length; i++) {
+  /* the extra node, if any, is the last line */
+  int count = length + (push_at >= 0);
+  uint32_t *nodes = malloc(count * sizeof *nodes);
+  uint32_t (*refs)[4] = malloc(count * sizeof *refs);
+  for (int i = 0; i < count; i++) {
     nodes[i] = alloc_lines(b, 1);
     note_node(b, nodes[i], i);
   }
-  for (int i = 0; i < length; i++)
+  for (int i = 0; i < count; i++)
     for (int s = 0; s < 4; s++)
       refs[i][s] = (s == 0 && i + 1 < length) ? nodes[i + 1] : empty;
 
   /* references in the order the walk takes them after the last node */
+  uint32_t leaf = (2u << 30) | (b->procedural_next++ & 0x3FFFFFFF);
+  uint32_t special = leaf;
+  if (push_at >= 0) {
+    refs[length][0] = leaf;
+    special = nodes[length];
+    candidate = push_at;
+  }
   if (candidate >= 0 && candidate < 1 + 3 * length) {
-    uint32_t leaf = (2u << 30) | (b->procedural_next++ & 0x3FFFFFFF);
     if (candidate < 4)
-      refs[length - 1][candidate] = leaf;
+      refs[length - 1][candidate] = special;
     else
-      refs[length - 2 - (candidate - 4) / 3][1 + (candidate - 4) % 3] = leaf;
+      refs[length - 2 - (candidate - 4) / 3][1 + (candidate - 4) % 3] = special;
   }
 
   /* child s spans z from s to 50, so the order is the slot order */
-  for (int i = 0; i < length; i++) {
+  for (int i = 0; i < count; i++) {
     line = line_ptr(b, nodes[i]);
     for (int s = 0; s < 4; s++) {
       float lo[3] = {-4.0f, -4.0f, (float)s}, hi[3] = {4.0f, 4.0f, 50.0f};

@@ -111,7 +111,7 @@ module tb_top;
     real dup_chance;
     int special_pending;
     bit trace;
-    int resume_wait;  // 1 spill write, 2 fill read
+    int resume_wait;  // 1 spill write, 2 fill read, 3 fill read answered
     longint hold_max;
     longint gave_up;  // answers sent after hold_max without the transfer
     axi_memory memory;
@@ -123,6 +123,7 @@ module tb_top;
       int unsigned t;
       bit dup;
       int tag;
+      longint received;
     } resume_entry_t;
     resume_entry_t queue[$];
     bit resume_valid;
@@ -169,6 +170,7 @@ module tb_top;
       entry.t = t;
       entry.dup = 0;
       entry.tag = tag;
+      entry.received = cycle;
       insert(entry);
       if (draw(dup_chance)) begin
         entry.due += 1 + ($urandom % 8);
@@ -206,14 +208,18 @@ module tb_top;
     endfunction
 
     // With resume_wait set, a candidate of a case ray is answered only once its
-    // slot has a stack transfer of that kind outstanding, so the ray cannot end
-    // before the unit has issued it. After hold_max cycles it is answered anyway.
+    // slot has a stack transfer of that kind outstanding (or a fill answered
+    // since the candidate), so the ray cannot end before the unit has issued
+    // it. After hold_max cycles it is answered anyway.
     function automatic bit transfer_open(resume_entry_t entry);
       int slot;
       if (resume_wait == 0 || entry.dup || entry.tag >= num_rays) return 1;
       slot = (entry.handle >> 4) & 8'hFF;
-      if (resume_wait == 1) return memory.spill_open[slot] > 0;
-      return memory.fill_open[slot] > 0;
+      case (resume_wait)
+        1: return memory.spill_open[slot] > 0;
+        2: return memory.fill_open[slot] > 0;
+        default: return memory.fill_answered[slot] >= entry.received;
+      endcase
     endfunction
 
     function automatic void resume_tick(bit fired);
@@ -250,7 +256,10 @@ module tb_top;
         if (trace)
           $display("%0d: resp kind %0d tag %0d slot %0d seq %0d status %0d hit %0d t %h", cycle,
                    r.kind, r.tag, r.handle.slot, r.handle.seq, r.status, r.hit, r.fields.t);
-        if (r.kind == RESP_CANDIDATE) schedule(int'(r.tag), handle, cmd, t_cmd);
+        if (r.kind == RESP_CANDIDATE) begin
+          memory.candidate_at[r.handle.slot] = cycle;
+          schedule(int'(r.tag), handle, cmd, t_cmd);
+        end
       end
       resp_ready = draw(ready_chance);
     endfunction
@@ -294,11 +303,14 @@ module tb_top;
     longint b_addr, b_issued;
     real ar_chance, aw_chance, w_chance;
     real spill_error, fill_error, b_late;
-    bit b_hold, fill_hold;
+    int b_hold;  // 1 until the final response, 2 until the next candidate
+    bit fill_hold;
     longint hold_max;
     longint gave_up;  // held responses sent after hold_max
     int spill_open[256];  // AW accepted, B not yet delivered
     int fill_open[256];  // AR accepted, R not yet delivered
+    longint fill_answered[256];  // last fill delivered
+    longint candidate_at[256];  // last candidate accepted
     longint window_base, window_limit, spill_base;
     longint node_reads, fill_reads, spill_writes, beats;
     longint spill_errors, fill_errors;
@@ -311,7 +323,7 @@ module tb_top;
       spill_error = tb_cfg("spill_error", 0.0);
       fill_error = tb_cfg("fill_error", 0.0);
       b_late = tb_cfg("b_late", 0.0);
-      b_hold = tb_cfg("b_hold", 0) != 0;
+      b_hold = int'(tb_cfg("b_hold", 0));
       fill_hold = tb_cfg("fill_hold", 0) != 0;
       hold_max = longint'(tb_cfg("hold_max", 5000));
       spill_errors = 0;
@@ -333,6 +345,8 @@ module tb_top;
       foreach (node_busy[i]) node_busy[i] = 0;
       foreach (spill_open[i]) spill_open[i] = 0;
       foreach (fill_open[i]) fill_open[i] = 0;
+      foreach (fill_answered[i]) fill_answered[i] = -1;
+      foreach (candidate_at[i]) candidate_at[i] = -1;
       r_valid = 0;
       b_valid = 0;
       node_reads = 0;
@@ -347,12 +361,17 @@ module tb_top;
     endfunction
 
     // A held response waits for its ray's final response, at most hold_max cycles
-    function automatic bit held(bit hold, longint addr, longint issued);
-      return hold && tb_slot_ended(addr, issued) == 0 && cycle < issued + hold_max;
+    function automatic bit waiting(int hold, longint addr, longint issued);
+      if (hold == 2) return candidate_at[slot_of(addr)] < issued;
+      return hold != 0 && tb_slot_ended(addr, issued) == 0;
     endfunction
 
-    function automatic void note_release(bit hold, longint addr, longint issued);
-      if (hold && tb_slot_ended(addr, issued) == 0) gave_up++;
+    function automatic bit held(int hold, longint addr, longint issued);
+      return waiting(hold, addr, issued) && cycle < issued + hold_max;
+    endfunction
+
+    function automatic void note_release(int hold, longint addr, longint issued);
+      if (waiting(hold, addr, issued)) gave_up++;
     endfunction
 
     function automatic void check_ar(axi_ax_t ar);
@@ -435,7 +454,10 @@ module tb_top;
         reads[r_burst].sent++;
         if (reads[r_burst].sent == reads[r_burst].beats) begin
           if (reads[r_burst].id < 128) node_busy[reads[r_burst].id[6:0]] = 0;
-          if (reads[r_burst].id == AXI_ID_FILL) fill_open[slot_of(reads[r_burst].addr)]--;
+          if (reads[r_burst].id == AXI_ID_FILL) begin
+            fill_open[slot_of(reads[r_burst].addr)]--;
+            fill_answered[slot_of(reads[r_burst].addr)] = cycle;
+          end
           reads.delete(r_burst);
         end
         r_valid = 0;
@@ -513,14 +535,14 @@ module tb_top;
           // fills share one ID, so only the oldest may return
           if (seen_fill) continue;
           seen_fill = 1;
-          if (held(fill_hold, reads[i].addr, reads[i].issued)) continue;
+          if (held(int'(fill_hold), reads[i].addr, reads[i].issued)) continue;
         end
         if (reads[i].due <= cycle) eligible.push_back(i);
       end
       if (eligible.size() == 0) return;
       r_burst = eligible[$urandom % eligible.size()];
       if (reads[r_burst].id == AXI_ID_FILL)
-        note_release(fill_hold, reads[r_burst].addr, reads[r_burst].issued);
+        note_release(int'(fill_hold), reads[r_burst].addr, reads[r_burst].issued);
       status = tb_mem_read(reads[r_burst].addr + 32 * reads[r_burst].sent, data);
       r.id = reads[r_burst].id;
       r.data = data;
@@ -937,7 +959,7 @@ module tb_top;
     check_minimum("fill_log", tb_stack_outcome(1, 1));
     $display("stack errors after the ray's final response: %0d writes, %0d fills; longest wait from an error logged in flight to its final response %0d cycles",
              tb_stack_after_end(0), tb_stack_after_end(1), tb_stack_gap_max());
-    if (shader.resume_wait != 0 || memory.b_hold || memory.fill_hold)
+    if (shader.resume_wait != 0 || memory.b_hold != 0 || memory.fill_hold)
       $display("held for hold_max cycles and then released: %0d candidate answers, %0d stack responses",
                shader.gave_up, memory.gave_up);
     check_minimum("write_after_end", tb_stack_after_end(0));
