@@ -46,6 +46,7 @@ chain_write_end     every spill write fails while its ray still needs the block
 chain_write_log     every spill write fails after its ray ended at a candidate
 chain_fill_end      every fill fails while its ray still needs the block
 chain_fill_log      every fill fails after its ray ended at a candidate
+chain_fill_drop     every fill fails after its refill was dropped
 bench               4,096 random rays against 1,024 instances
 bench_malformed     the benchmark with 10% malformed rays
 ==================  =========================================================
@@ -67,7 +68,7 @@ specification allows and nothing else:
   visit counters.
 
 Which of these outcomes a stack error has depends on when the unit issues
-its spills and refills, so the four chain cases fix the outcome by the
+its spills and refills, so the chain cases fix the outcome by the
 structure of the walk. Their scene is a chain of six nodes. Each node enters
 all four children and pushes three, so every ray reaches a depth of 18 and
 spills block 0. The pushed references are empty nodes, and one procedural
@@ -84,6 +85,12 @@ leaf follows the last node:
   chain_fill_log, and the memory holds the response until the final
   response has been accepted. Every one of these errors must be only
   logged.
+- In chain_fill_drop the pop that starts the refill takes a node, whose
+  pushes claim the free half before the refill is issued, because the
+  memory holds the write response of block 0 until the candidate that
+  follows the pushes. The refill is then issued and dropped on arrival, and
+  the shader answers only after the failed fill has arrived, so the error
+  must be only logged although the ray is still walking.
 
 Each hold gives up after ``hold_max`` cycles (5,000), so a unit that never
 issues the transfer, or that waits for it before its final response, ends

@@ -8,7 +8,7 @@ TOP_TESTS += test-top
 TB_CASES ?= blas_opaque blas_random zero_dir_planes ancestor_loop bad_rays window_fault \
             axi_read_error axi_error_any watertight resume_evicted tlas_opaque tlas_random nested_instance \
             reset_traffic malformed_mix deep_stack latency spill_write_error spill_write_late stack_fill_error \
-            chain_write_end chain_write_log chain_fill_end chain_fill_log
+            chain_write_end chain_write_log chain_fill_end chain_fill_log chain_fill_drop
 TB_TARGET_CASES ?= bench bench_malformed
 TB_BENCH ?= bench_blas bench bench_malformed
 
