@@ -42,6 +42,11 @@ latency             a few rays at a time, latency of BLAS entry and exit
 spill_write_error   spill write errors beside node read errors of other rays
 spill_write_late    spill write errors with late write responses, some after the final response
 stack_fill_error    error responses on stack fill reads
+chain_write_end     every spill write fails while its ray still needs the block
+chain_write_log     every spill write fails after its ray ended at a candidate
+chain_fill_end      every fill fails while its ray still needs the block
+chain_fill_log      every fill fails after its ray ended at a candidate
+chain_fill_drop     every fill fails after its refill was dropped
 bench               4,096 random rays against 1,024 instances
 bench_malformed     the benchmark with 10% malformed rays
 ==================  =========================================================
@@ -61,6 +66,36 @@ specification allows and nothing else:
   model.
 - Rays that a stack error ends early count only toward an upper bound of the
   visit counters.
+
+Which of these outcomes a stack error has depends on when the unit issues
+its spills and refills, so the chain cases fix the outcome by the
+structure of the walk. Their scene is a chain of six nodes. Each node enters
+all four children and pushes three, so every ray reaches a depth of 18 and
+spills block 0. The pushed references are empty nodes, and one procedural
+leaf follows the last node:
+
+- In chain_write_end and chain_fill_end the shader ignores the candidate, so
+  the ray must pop back into block 0 before it can end. Every spill write
+  (or fill) fails, and the error must end the ray with its stack code.
+- In chain_write_log the candidate comes straight after the spill, and in
+  chain_fill_log it is taken by the pop that empties the ring's newer half,
+  which starts the refill of block 0. The shader answers only once the
+  memory has accepted that write (or fill read), with end in
+  chain_write_log and with accept under TERMINATE_ON_FIRST_HIT in
+  chain_fill_log, and the memory holds the response until the final
+  response has been accepted. Every one of these errors must be only
+  logged.
+- In chain_fill_drop the pop that starts the refill takes a node, whose
+  pushes claim the free half before the refill is issued, because the
+  memory holds the write response of block 0 until the candidate that
+  follows the pushes. The refill is then issued and dropped on arrival, and
+  the shader answers only after the failed fill has arrived, so the error
+  must be only logged although the ray is still walking.
+
+Each hold gives up after ``hold_max`` cycles (5,000), so a unit that never
+issues the transfer, or that waits for it before its final response, ends
+the case with a count below its minimum instead of a hang. Every chain case
+requires the event of all of its 48 rays.
 
 Targets
 -------
@@ -131,12 +166,14 @@ port: ``hit``, ``miss``, ``bad_origin``, ``bad_direction``,
 =================================  ============================================  =================
 Event                              Cover point                                   Case
 =================================  ============================================  =================
-spill write error ends its ray     ``cg_model.cp_event.write_error_end``         spill_write_error
-spill write error only logged      ``cg_model.cp_event.write_error_log``         spill_write_late
-spill write error after its ray's  ``cg_model.cp_event.write_error_after_end``   spill_write_late
+spill write error ends its ray     ``cg_model.cp_event.write_error_end``         chain_write_end
+spill write error only logged      ``cg_model.cp_event.write_error_log``         chain_write_log
+spill write error after its ray's  ``cg_model.cp_event.write_error_after_end``   chain_write_log
 final response
-fill read error ends its ray       ``cg_model.cp_event.fill_error_end``          stack_fill_error
-fill read error only logged        ``cg_model.cp_event.fill_error_log``          stack_fill_error
+fill read error ends its ray       ``cg_model.cp_event.fill_error_end``          chain_fill_end
+fill read error only logged        ``cg_model.cp_event.fill_error_log``          chain_fill_log
+fill read error after its ray's    ``cg_model.cp_event.fill_error_after_end``    chain_fill_log
+final response
 any spill write error response     ``c_write_error``                             spill_write_error
 instance rejected by the matrix    ``cg_model.cp_event.bad_matrix``              tlas_opaque
 check
