@@ -126,6 +126,7 @@ module tb_stack;
   } read_t;
 
   beat_data_t memory[int];
+  bit write_failed[int];  // the block's last B response in this ray was SLVERR
   write_t writes[$];
   read_t reads[$];
   int latency_min = 4;
@@ -134,6 +135,7 @@ module tb_stack;
   bit b_stop = 0;  // hold every B response
   bit r_stop = 0;  // hold every R beat
   bit b_fail_next;  // the next B response is SLVERR
+  longint b_release = -1;  // cycle whose B response passes b_stop
   bit r_fail_next;  // the next R beat is SLVERR
   int error_percent;  // random SLVERR responses
   int unsigned b_errors;
@@ -227,6 +229,7 @@ module tb_stack;
           w = writes.pop_front();
           if (!spill_b_error) memory[key(w.slot, w.block)] = w.data;
           if (spill_b_error) b_errors++;
+          write_failed[key(w.slot, w.block)] = spill_b_error;
           b_seen.push_back('{w.slot, w.block, cycle, spill_b_error});
           b_fail_next <= 1'b0;
         end
@@ -239,6 +242,9 @@ module tb_stack;
         r.due   = cycle + longint'($urandom_range(latency_min, latency_max));
         reads.push_back(r);
         fill_seen.push_back('{r.slot, r.block, cycle, 1'b0});
+        if (write_failed.exists(key(r.slot, r.block)) && write_failed[key(r.slot, r.block)]) begin
+          fail($sformatf("slot %0d read block %0d after its write failed", r.slot, r.block));
+        end
         ray_traffic[r.slot]++;
       end
       if (fill_r_valid) begin
@@ -258,10 +264,14 @@ module tb_stack;
   /* verilator lint_on SYNCASYNCNET */
   /* verilator lint_on BLKSEQ */
 
+  function automatic bit b_open();
+    return !b_stop || (cycle == b_release);
+  endfunction
+
   always @(negedge clk) begin
     spill_ready   <= rst_n && ($urandom_range(0, 99) < ready_percent);
     fill_ar_ready <= rst_n && ($urandom_range(0, 99) < ready_percent);
-    spill_b_valid <= rst_n && !b_stop && (writes.size() != 0) && (writes[0].due <= cycle);
+    spill_b_valid <= rst_n && b_open() && (writes.size() != 0) && (writes[0].due <= cycle);
     spill_b_error <= b_fail_next || ($urandom_range(0, 99) < error_percent);
     fill_r_valid  <= rst_n && !r_stop && (reads.size() != 0) && (reads[0].due <= cycle);
     fill_r_data   <= (reads.size() != 0) ? reads[0].data : '0;
@@ -354,6 +364,7 @@ module tb_stack;
     ray_tag[slot] = tag_t'($urandom());
     ray_traffic[slot] = 0;
     ray_deep[slot] = 1'b0;
+    for (int block = 0; block < LIMIT / HALF; block++) write_failed.delete(key(slot, block));
     result = blank(slot);
     result.start = 1'b1;
     result.tag = ray_tag[slot];
@@ -832,6 +843,64 @@ module tb_stack;
     expect_no_log("full stack");
   endtask
 
+  // WRITE ERROR AT A REFILL
+  // The pop of depth 16 empties half 0 and requests block 0, whose spill gets
+  // its SLVERR response offset cycles after the pop. The pop passes the event
+  // stage first, so the fault meets the fill request inside the slot at
+  // offsets 1 and 2. The response is released by cycle number because b_stop,
+  // read at the falling edge where the pop is driven, would race with it.
+  task automatic case_write_error_refill(int offset);
+    int S;
+    longint pop_at;
+    longint b_at;
+    int fills;
+    S = 16 + offset;
+    clear_records();
+    start_ray(S);
+    b_stop = 1;
+    push(S, 17);
+    idle(latency_max + 10);
+    check(count_traffic(spill_seen, S, 0) == 1, "write error at refill: block 0 not spilled");
+    check(count_traffic(b_seen, S, -1) == 0, "write error at refill: B response not held");
+
+    b_fail_next = 1;
+    b_release   = cycle + 3 + longint'(offset);
+    idle(3);
+    pop_at = cycle;
+    send(make_pop(S));
+    idle(3);
+    b_release = -1;
+    b_at = first_at(b_seen, S, 0);
+    check(b_at == pop_at + longint'(offset), $sformatf(
+          "write error at refill %0d: pop at %0d, B at %0d", offset, pop_at, b_at));
+    check(ray_state[S] == RAY_READY, $sformatf(
+          "write error at refill %0d: pop of an on-chip entry not answered", offset));
+
+    // next step of the ray
+    check(slot_fault[S] == FAULT_WRITE, $sformatf(
+          "write error at refill %0d: fault %0d at the next step, expected AXI_WRITE",
+          offset,
+          slot_fault[S]
+          ));
+
+    // The ray ends late so that a fill made ready in error has time to issue.
+    idle(20);
+    check(slot_fault[S] == FAULT_WRITE, $sformatf(
+          "write error at refill %0d: fault %0d at the ending, expected AXI_WRITE",
+          offset,
+          slot_fault[S]
+          ));
+    fills = count_traffic(fill_seen, S, -1);
+    check(fills == 0, $sformatf(
+          "write error at refill %0d: %0d fill reads after the write failed", offset, fills));
+    end_ray(S, 1'b1);
+    b_stop = 0;
+    drain(S);
+    check(count_traffic(fill_seen, S, -1) == 0, $sformatf(
+          "write error at refill %0d: fill read after the ending", offset));
+    expect_no_log($sformatf("write error at refill %0d", offset));
+  endtask
+
   // RANDOM RAYS
   int target[SLOTS];
   bit hold_seen[3];
@@ -1101,6 +1170,7 @@ module tb_stack;
     case_late_errors();
     case_window();
     case_full_stack();
+    for (int offset = -2; offset <= 2; offset++) case_write_error_refill(offset);
     $display("directed cases done: %0d checks, %0d errors", checks, errors);
 
     run_random(RANDOM_CYCLES, 1'b0);
