@@ -18,9 +18,15 @@ TB_CFLAGS := -std=gnu11 -O2 -g -Wall -Wextra -ffp-contract=off $(if $(TB_RING_ON
 TB_REF_SRC := dv/ref/xrt_ref.c dv/ref/xrt_scene.c
 TB_SV := dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_reads.sv dv/tb/tb_top.sv
 TB_SV += dv/tb/tb_cover.sv
+# The C++ files are compiled one by one, not grouped, so that the build spreads
+# over the job limit. Code that runs once (constructors, initial values and
+# the coverage point table, a single function of over 13,000 lines in the
+# instrumented build) is compiled without optimisation, which takes minutes
+# off its compile.
 TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(or $(JOBS),8) --top-module tb_top \
              --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-             -O2 --output-split 20000 -CFLAGS "-O1" -Mdir $(TB_BUILD)/obj --coverage-user
+             -O2 --output-split 20000 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+             -Mdir $(TB_BUILD)/obj --coverage-user
 
 .PHONY: test-top test-top-poppy bench ref-test tb-build
 
