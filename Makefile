@@ -15,11 +15,16 @@ UNIT_TESTS :=
 TOP_TESTS :=
 
 # Instrumented builds for make coverage
+# Every instrumented run names its own data file in COV_DIR, because the runs
+# share one working folder and run side by side.
 COVERAGE ?= 0
+COV_DIR ?= $(abspath $(BUILD))/dat
 ifeq ($(COVERAGE),1)
-COV_FLAGS := --coverage-line --coverage-user $(abspath dv/coverage/coverage_file.cpp)
+COV_FLAGS := --coverage-line --coverage-user
 VERILATOR_FLAGS += $(COV_FLAGS)
+$(shell mkdir -p $(COV_DIR))
 endif
+cov_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/$(1).dat)
 
 include tools/tools.mk
 -include dv/unit/unit.mk
@@ -99,7 +104,7 @@ coverage:
 	rm -rf $(COV_BUILD)/dat $(COV_BUILD)/tb/*.dat
 	mkdir -p $(COV_BUILD)/dat
 	@status=0; \
-	XRT_COV_DIR=$(abspath $(COV_BUILD)/dat) $(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COV_BUILD) || status=1; \
+	$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COV_BUILD) COV_DIR=$(abspath $(COV_BUILD)/dat) || status=1; \
 	python3 dv/coverage/coverage.py --dir $(COV_BUILD)/dat --dir $(COV_BUILD)/tb --exclude dv/coverage/exclusions.txt \
 	  --plan doc/test_plan.rst --known dv/tests/known_issues.txt --missed $(COV_BUILD)/missed.txt || status=1; \
 	exit $$status

@@ -27,14 +27,14 @@ $(UNIT_BUILD)/common/%/sim: dv/unit/common/tb_%.sv dv/unit/common/%_harness.sv $
 
 test-fp: $(foreach test,$(UNIT_FP_TESTS),$(UNIT_BUILD)/fp/$(test)/sim)
 	@set -e; for test in $(UNIT_FP_TESTS); do \
-	  $(UNIT_BUILD)/fp/$$test/sim $(UNIT_RUN_FLAGS); \
+	  $(UNIT_BUILD)/fp/$$test/sim $(UNIT_RUN_FLAGS) $(call cov_file,fp_$$test); \
 	done
 
 test-common: $(foreach test,$(UNIT_COMMON_TESTS),$(UNIT_BUILD)/common/$(test)/sim)
 	@set -e; for test in $(UNIT_COMMON_TESTS); do \
-	  $(UNIT_BUILD)/common/$$test/sim $(UNIT_RUN_FLAGS); \
+	  $(UNIT_BUILD)/common/$$test/sim $(UNIT_RUN_FLAGS) $(call cov_file,common_$$test); \
 	done
 
 # One FP module's test alone, for example test-fp-fp_add
 test-fp-%: $(UNIT_BUILD)/fp/%/sim
-	$< $(UNIT_RUN_FLAGS)
+	$< $(UNIT_RUN_FLAGS) $(call cov_file,fp_$*)

@@ -14,4 +14,4 @@ test-box:
 	$(VERILATOR) $(VERILATOR_FLAGS) $(BOX_WAIVERS) --binary --top-module tb_box -Mdir $(BOX_BUILD) \
 	  -o tb_box -CFLAGS "$(CFLAGS_DPI) -I$(CURDIR)/dv/unit/box" $(BOX_RTL) dv/unit/box/tb_box.sv \
 	  $(BOX_DPI)
-	$(BOX_BUILD)/tb_box +verilator+rand+reset+2 +verilator+seed+11
+	$(BOX_BUILD)/tb_box +verilator+rand+reset+2 +verilator+seed+11 $(call cov_file,box)

@@ -18,7 +18,7 @@ $(CTRL_BUILD)/Vtb_ctrl: $(CTRL_RTL) $(CTRL_TB)
 test-ctrl: $(CTRL_BUILD)/Vtb_ctrl
 	@fail=0; \
 	for s in $(CTRL_SEEDS); do \
-	  if $(CTRL_BUILD)/Vtb_ctrl +verilator+seed+$$s +verilator+rand+reset+2 \
+	  if $(CTRL_BUILD)/Vtb_ctrl +verilator+seed+$$s +verilator+rand+reset+2 $(call cov_file,ctrl_seed_$$s) \
 	    > $(CTRL_BUILD)/seed_$$s.log 2>&1; then echo "ctrl seed $$s: pass"; \
 	  else echo "ctrl seed $$s: FAIL, see $(CTRL_BUILD)/seed_$$s.log"; fail=1; fi; \
 	done; \

@@ -32,11 +32,13 @@ test-fetch: $(FETCH_DIR)/small/Vtb_fetch $(FETCH_DIR)/default/Vtb_fetch
 	@fail=0; \
 	for t in $(FETCH_SMALL_TESTS); do for s in $(FETCH_SEEDS); do \
 	  if $(FETCH_DIR)/small/Vtb_fetch +test=$$t +verilator+seed+$$s +verilator+rand+reset+2 \
+	    $(call cov_file,fetch_small_$${t}_$${s}) \
 	    > $(FETCH_DIR)/small_$${t}_$${s}.log 2>&1; then echo "fetch small $$t seed $$s: pass"; \
 	  else echo "fetch small $$t seed $$s: FAIL, see $(FETCH_DIR)/small_$${t}_$${s}.log"; fail=1; [ -z "$(FAIL_FAST)" ] || exit 1; fi; \
 	done; done; \
 	for t in $(FETCH_DEFAULT_TESTS); do \
 	  if $(FETCH_DIR)/default/Vtb_fetch +test=$$t +verilator+seed+1 +verilator+rand+reset+2 \
+	    $(call cov_file,fetch_default_$${t}) \
 	    > $(FETCH_DIR)/default_$${t}.log 2>&1; then echo "fetch default $$t: pass"; \
 	  else echo "fetch default $$t: FAIL, see $(FETCH_DIR)/default_$${t}.log"; fail=1; [ -z "$(FAIL_FAST)" ] || exit 1; fi; \
 	done; \

@@ -19,5 +19,5 @@ test-intake:
 	  -GSMALL_CONFIG=1 -Mdir $(INTAKE_BUILD)/small -o tb_intake \
 	  -CFLAGS "$(CFLAGS_DPI) -I$(CURDIR)/dv/unit/box" $(INTAKE_RTL) dv/unit/intake/tb_intake.sv \
 	  $(INTAKE_DPI)
-	$(INTAKE_BUILD)/default/tb_intake +verilator+rand+reset+2 +verilator+seed+12
-	$(INTAKE_BUILD)/small/tb_intake +verilator+rand+reset+2 +verilator+seed+14
+	$(INTAKE_BUILD)/default/tb_intake +verilator+rand+reset+2 +verilator+seed+12 $(call cov_file,intake_default)
+	$(INTAKE_BUILD)/small/tb_intake +verilator+rand+reset+2 +verilator+seed+14 $(call cov_file,intake_small)

@@ -15,7 +15,7 @@ $(MEM_PORT_BUILD)/Vtb_mem_port: $(MEM_PORT_RTL) $(MEM_PORT_TB)
 test-mem_port: $(MEM_PORT_BUILD)/Vtb_mem_port
 	@fail=0; \
 	for s in $(MEM_PORT_SEEDS); do \
-	  if $(MEM_PORT_BUILD)/Vtb_mem_port +verilator+seed+$$s +verilator+rand+reset+2 \
+	  if $(MEM_PORT_BUILD)/Vtb_mem_port +verilator+seed+$$s +verilator+rand+reset+2 $(call cov_file,mem_port_seed_$$s) \
 	    > $(MEM_PORT_BUILD)/seed_$$s.log 2>&1; then echo "mem_port seed $$s: pass"; \
 	  else echo "mem_port seed $$s: FAIL, see $(MEM_PORT_BUILD)/seed_$$s.log"; fail=1; fi; \
 	done; \

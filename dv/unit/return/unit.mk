@@ -22,11 +22,11 @@ $(RETURN_BUILD)/default/Vtb_return: $(RETURN_TB) $(filter %.sv,$(RETURN_RTL))
 test-return: $(RETURN_BUILD)/small/Vtb_return $(RETURN_BUILD)/default/Vtb_return
 	@fail=0; \
 	for s in $(RETURN_SEEDS); do \
-	  if $(RETURN_BUILD)/small/Vtb_return +verilator+seed+$$s +verilator+rand+reset+2 \
+	  if $(RETURN_BUILD)/small/Vtb_return +verilator+seed+$$s +verilator+rand+reset+2 $(call cov_file,return_small_$$s) \
 	    > $(RETURN_BUILD)/small_$$s.log 2>&1; then echo "return small seed $$s: pass"; \
 	  else echo "return small seed $$s: FAIL, see $(RETURN_BUILD)/small_$$s.log"; fail=1; fi; \
 	done; \
-	if $(RETURN_BUILD)/default/Vtb_return +verilator+seed+1 +verilator+rand+reset+2 \
+	if $(RETURN_BUILD)/default/Vtb_return +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,return_default_1) \
 	  > $(RETURN_BUILD)/default_1.log 2>&1; then echo "return default seed 1: pass"; \
 	else echo "return default seed 1: FAIL, see $(RETURN_BUILD)/default_1.log"; fail=1; fi; \
 	exit $$fail

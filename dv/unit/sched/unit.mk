@@ -22,11 +22,11 @@ $(SCHED_BUILD)/default/Vtb_sched: $(SCHED_TB) $(filter %.sv,$(SCHED_RTL))
 test-sched: $(SCHED_BUILD)/small/Vtb_sched $(SCHED_BUILD)/default/Vtb_sched
 	@fail=0; \
 	for s in $(SCHED_SEEDS); do \
-	  if $(SCHED_BUILD)/small/Vtb_sched +verilator+seed+$$s +verilator+rand+reset+2 \
+	  if $(SCHED_BUILD)/small/Vtb_sched +verilator+seed+$$s +verilator+rand+reset+2 $(call cov_file,sched_small_$$s) \
 	    > $(SCHED_BUILD)/small_$$s.log 2>&1; then echo "sched small seed $$s: pass"; \
 	  else echo "sched small seed $$s: FAIL, see $(SCHED_BUILD)/small_$$s.log"; fail=1; fi; \
 	done; \
-	if $(SCHED_BUILD)/default/Vtb_sched +verilator+seed+1 +verilator+rand+reset+2 \
+	if $(SCHED_BUILD)/default/Vtb_sched +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,sched_default_1) \
 	  > $(SCHED_BUILD)/default_1.log 2>&1; then echo "sched default seed 1: pass"; \
 	else echo "sched default seed 1: FAIL, see $(SCHED_BUILD)/default_1.log"; fail=1; fi; \
 	exit $$fail

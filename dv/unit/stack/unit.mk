@@ -13,4 +13,4 @@ test-stack:
 	mkdir -p $(STACK_BUILD)
 	$(VERILATOR) $(VERILATOR_FLAGS) $(STACK_WAIVERS) --binary --top-module tb_stack \
 	  -Mdir $(STACK_BUILD) -o tb_stack $(STACK_RTL) dv/unit/stack/tb_stack.sv
-	$(STACK_BUILD)/tb_stack +verilator+rand+reset+2 +verilator+seed+7
+	$(STACK_BUILD)/tb_stack +verilator+rand+reset+2 +verilator+seed+7 $(call cov_file,stack)

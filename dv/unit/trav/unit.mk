@@ -12,4 +12,4 @@ test-trav:
 	mkdir -p $(TRAV_BUILD)
 	$(VERILATOR) $(VERILATOR_FLAGS) $(TRAV_WAIVERS) --binary --top-module tb_trav \
 	  -Mdir $(TRAV_BUILD) -o tb_trav $(TRAV_RTL) dv/unit/trav/tb_trav.sv
-	$(TRAV_BUILD)/tb_trav +verilator+rand+reset+2 +verilator+seed+5
+	$(TRAV_BUILD)/tb_trav +verilator+rand+reset+2 +verilator+seed+5 $(call cov_file,trav)

@@ -13,4 +13,4 @@ test-tri:
 	mkdir -p $(TRI_BUILD)
 	$(VERILATOR) $(VERILATOR_FLAGS) $(TRI_WAIVERS) --binary --top-module tb_tri -Mdir $(TRI_BUILD) \
 	  -o tb_tri -CFLAGS "$(CFLAGS_DPI)" $(TRI_RTL) dv/unit/tri/tb_tri.sv $(TRI_DPI)
-	$(TRI_BUILD)/tb_tri +verilator+rand+reset+2 +verilator+seed+7
+	$(TRI_BUILD)/tb_tri +verilator+rand+reset+2 +verilator+seed+7 $(call cov_file,tri)

@@ -15,4 +15,4 @@ test-xform:
 	$(VERILATOR) $(VERILATOR_FLAGS) $(XFORM_WAIVERS) --binary --top-module tb_xform \
 	  -Mdir $(XFORM_BUILD) -o tb_xform -CFLAGS "$(CFLAGS_DPI) -I$(CURDIR)/dv/unit/box" \
 	  $(XFORM_RTL) dv/unit/xform/tb_xform.sv $(XFORM_DPI)
-	$(XFORM_BUILD)/tb_xform +verilator+rand+reset+2 +verilator+seed+13
+	$(XFORM_BUILD)/tb_xform +verilator+rand+reset+2 +verilator+seed+13 $(call cov_file,xform)
