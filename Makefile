@@ -26,6 +26,9 @@ $(shell mkdir -p $(COV_DIR))
 endif
 cov_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/$(1).dat)
 
+# Sub-makes take the job limit of the make that runs them, or JOBS.
+PARALLEL = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
+
 include tools/tools.mk
 -include dv/unit/unit.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
@@ -67,16 +70,28 @@ lint:
 	$(SLANG) --quiet --top $(TOP) -f $(SIM_F) -f $(RTL_F)
 
 # TESTS
-# Every test runs even after a failure, and the last line counts them.
+# The tests run side by side, each into its own log, and every test runs even
+# after a failure. The logs are printed in the order of the lists, and the last
+# line counts the tests. The top-level tests start first because their build
+# takes longest.
+TEST_LOGS := $(BUILD)/tests
 test:
+	@rm -rf $(TEST_LOGS); mkdir -p $(TEST_LOGS)
+	@$(MAKE) --no-print-directory $(PARALLEL) $(addprefix $(TEST_LOGS)/,$(addsuffix .rc,$(TOP_TESTS) $(UNIT_TESTS)))
 	@pass=0; fail=0; failed=""; \
 	for t in $(UNIT_TESTS) $(TOP_TESTS); do \
-	  if $(MAKE) --no-print-directory $$t; then pass=$$((pass+1)); \
+	  echo "---- $$t ($$(cut -d' ' -f2 $(TEST_LOGS)/$$t.rc 2>/dev/null) s)"; \
+	  cat $(TEST_LOGS)/$$t.log; \
+	  if [ "$$(cut -d' ' -f1 $(TEST_LOGS)/$$t.rc 2>/dev/null)" = 0 ]; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); failed="$$failed $$t"; fi; \
 	done; \
 	[ -z "$$failed" ] || echo "failed targets:$$failed"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+$(TEST_LOGS)/%.rc:
+	@start=$$(date +%s); $(MAKE) --no-print-directory $* > $(TEST_LOGS)/$*.log 2>&1; \
+	echo "$$? $$(($$(date +%s) - start))" > $@
 
 # STRUCTURAL CHECKS
 elab:
