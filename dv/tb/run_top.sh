@@ -1,7 +1,21 @@
 #!/bin/sh
+# Make runs the cases side by side with --run, one case each, and then
+# reports them with --report.
+mode=all
+case $1 in
+--run | --report)
+  mode=${1#--}
+  shift
+  ;;
+esac
 build=$1
-known=$2
-shift 2
+if [ "$mode" = run ]; then
+  known=""
+  shift
+else
+  known=$2
+  shift 2
+fi
 
 # known issue keys: case:NAME, target:NAME, cover:NAME, other:NAME
 known_reason() {
@@ -13,16 +27,15 @@ apply() {
   $1 $(known_reason "$1")"
 }
 
-cases="$*"
-passed=0
-failed=0
-unexpected=0
-for name in "$@"; do
+# RUN ONE CASE
+# The exit code and the run time go into NAME.status beside the log.
+run_case() {
+  name=$1
   config=dv/tests/cases/$name.cfg
   log=$build/$name.log
   start=$(date +%s)
   seed=$(sed -n 's/^seed *= *//p' "$config" 2>/dev/null)
-  rm -f "$build/cover_$name.dat"
+  rm -f "$build/cover_$name.dat" "$build/$name.status"
   if [ ! -f "$config" ]; then
     echo "missing case file $config" > "$log"
     code=1
@@ -39,7 +52,28 @@ for name in "$@"; do
       +verilator+coverage+file+"$build/cover_$name.dat" > "$log" 2>&1
     code=$?
   fi
-  elapsed=$(( $(date +%s) - start ))
+  echo "$code $(($(date +%s) - start))" > "$build/$name.status"
+}
+
+if [ "$mode" = run ]; then
+  run_case "$1"
+  exit 0
+fi
+
+cases="$*"
+passed=0
+failed=0
+unexpected=0
+for name in "$@"; do
+  log=$build/$name.log
+  [ "$mode" = report ] || run_case "$name"
+  if [ -f "$build/$name.status" ]; then
+    read -r code elapsed < "$build/$name.status"
+  else
+    code=1
+    elapsed=0
+    echo "ERROR case did not run" >> "$log"
+  fi
   measure=$(grep '^MEASURE' "$log" | sed 's/^MEASURE //')
   if [ $code -eq 0 ] && grep -q '^TEST PASSED' "$log" && ! grep -q -e '^ERROR' -e '%Error' "$log"; then
     passed=$((passed + 1))

@@ -28,7 +28,7 @@ TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(or $(JOBS),8) -
              -O2 --output-split 20000 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
              -Mdir $(TB_BUILD)/obj --coverage-user
 
-.PHONY: test-top test-top-poppy bench ref-test tb-build
+.PHONY: test-top test-top-poppy bench ref-test tb-build tb-force
 
 $(TB_BUILD)/libxrtdpi.a: $(TB_REF_SRC) dv/ref/xrt_ref.h dv/ref/xrt_scene.h dv/tb/xrt_tb_dpi.c
 	mkdir -p $(TB_BUILD)
@@ -55,9 +55,24 @@ $(TB_BUILD)/xrt_cache_sim: $(TB_REF_SRC) dv/ref/xrt_cache_sim.c dv/ref/xrt_ref.h
 ref-test: $(TB_BUILD)/xrt_ref_test
 	$(TB_BUILD)/xrt_ref_test $(addprefix $(TB_CASES_DIR)/,$(addsuffix .cfg,$(TB_CASES) $(TB_BENCH)))
 
+# CASE RUNS
+# The cases run side by side, longest first, and are reported in list order.
+TB_LONG_CASES := deep_stack bench stack_fill_error bench_malformed blas_opaque spill_write_late spill_write_error \
+                 resume_evicted
+TB_RUN_ORDER = $(filter $(TB_CASES) $(TB_TARGET_CASES),$(TB_LONG_CASES)) \
+               $(filter-out $(TB_LONG_CASES),$(TB_CASES) $(TB_TARGET_CASES))
+TB_STATUS = $(addprefix $(TB_BUILD)/,$(addsuffix .status,$(TB_RUN_ORDER)))
+
+$(TB_BUILD)/%.status: $(TB_BUILD)/obj/Vtb_top tb-force
+	@sh dv/tb/run_top.sh --run $(TB_BUILD) $*
+
+tb-force:
+
 test-top: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_ref_test
 	$(TB_BUILD)/xrt_ref_test $(addprefix $(TB_CASES_DIR)/,$(addsuffix .cfg,$(TB_CASES)))
-	TB_COVER_CHECK=1 sh dv/tb/run_top.sh $(TB_BUILD) $(TB_KNOWN) $(TB_CASES) $(TB_TARGET_CASES)
+	@rm -f $(TB_STATUS)
+	@$(MAKE) --no-print-directory $(PARALLEL) $(TB_STATUS)
+	TB_COVER_CHECK=1 sh dv/tb/run_top.sh --report $(TB_BUILD) $(TB_KNOWN) $(TB_CASES) $(TB_TARGET_CASES)
 
 bench: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_cache_sim
 	$(TB_BUILD)/xrt_cache_sim --inst=none --inst-half --mshr=128 --loop=100 $(TB_CASES_DIR)/bench.cfg
