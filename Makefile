@@ -29,6 +29,14 @@ cov_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/$(1)
 # Sub-makes take the job limit of the make that runs them, or JOBS.
 PARALLEL = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
 
+# COMPILER CACHE
+# Every simulator build compiles the same runtime library, so ccache, where it
+# is installed, keeps one copy for all builds, the mutant copies included.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
 include tools/tools.mk
 -include dv/unit/unit.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk))
