@@ -54,23 +54,27 @@ endif
 .PHONY: ci lint test elab coverage formal mutants model synth clean
 
 # CI
-# The checks run side by side, each into its own log, and the logs are shown
-# whole once all have finished. The coverage check runs every test.
+# The checks run side by side under one job limit, each into its own log, and
+# the logs are shown whole once all have finished. The coverage check runs
+# every test, and it starts first because it takes longest.
 CI_CHECKS := lint elab coverage formal mutants
+CI_LOGS := $(BUILD)/ci
 ci:
-	@mkdir -p $(BUILD)/ci; \
+	@rm -rf $(CI_LOGS); mkdir -p $(CI_LOGS)
+	@$(MAKE) --no-print-directory $(PARALLEL) $(addprefix $(CI_LOGS)/,$(addsuffix .rc,coverage $(filter-out coverage,$(CI_CHECKS))))
+	@pass=0; fail=0; \
 	for check in $(CI_CHECKS); do \
-	  ( $(MAKE) --no-print-directory $$check > $(BUILD)/ci/$$check.log 2>&1; \
-	    echo $$? > $(BUILD)/ci/$$check.rc ) & \
-	done; wait; \
-	pass=0; fail=0; \
-	for check in $(CI_CHECKS); do \
-	  echo "==== $$check"; cat $(BUILD)/ci/$$check.log; \
-	  if [ "$$(cat $(BUILD)/ci/$$check.rc)" = 0 ]; then pass=$$((pass+1)); \
+	  echo "==== $$check ($$(cut -d' ' -f2 $(CI_LOGS)/$$check.rc 2>/dev/null) s)"; \
+	  cat $(CI_LOGS)/$$check.log; \
+	  if [ "$$(cut -d' ' -f1 $(CI_LOGS)/$$check.rc 2>/dev/null)" = 0 ]; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); echo "==== $$check FAILED"; fi; \
 	done; \
 	echo "ci: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+$(CI_LOGS)/%.rc:
+	@start=$$(date +%s); $(MAKE) --no-print-directory $* > $(CI_LOGS)/$*.log 2>&1; \
+	echo "$$? $$(($$(date +%s) - start))" > $@
 
 # LINT
 lint:
