@@ -61,7 +61,7 @@ CI_CHECKS := lint elab coverage formal mutants
 CI_LOGS := $(BUILD)/ci
 ci:
 	@rm -rf $(CI_LOGS); mkdir -p $(CI_LOGS)
-	@$(MAKE) --no-print-directory $(PARALLEL) $(addprefix $(CI_LOGS)/,$(addsuffix .rc,coverage $(filter-out coverage,$(CI_CHECKS))))
+	@$(MAKE) --no-print-directory $(PARALLEL) $(addprefix $(CI_LOGS)/,$(addsuffix .rc,$(filter coverage,$(CI_CHECKS)) $(filter-out coverage,$(CI_CHECKS))))
 	@pass=0; fail=0; \
 	for check in $(CI_CHECKS); do \
 	  echo "==== $$check ($$(cut -d' ' -f2 $(CI_LOGS)/$$check.rc 2>/dev/null) s)"; \
