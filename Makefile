@@ -15,10 +15,26 @@ UNIT_TESTS :=
 TOP_TESTS :=
 
 # Instrumented builds for make coverage
+# Every instrumented run names its own data file in COV_DIR, because the runs
+# share one working folder and run side by side.
 COVERAGE ?= 0
+COV_DIR ?= $(abspath $(BUILD))/dat
 ifeq ($(COVERAGE),1)
-COV_FLAGS := --coverage-line --coverage-user $(abspath dv/coverage/coverage_file.cpp)
+COV_FLAGS := --coverage-line --coverage-user
 VERILATOR_FLAGS += $(COV_FLAGS)
+$(shell mkdir -p $(COV_DIR))
+endif
+cov_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DIR)/$(1).dat)
+
+# Sub-makes take the job limit of the make that runs them, or JOBS.
+PARALLEL = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
+
+# COMPILER CACHE
+# Every simulator build compiles the same runtime library, so ccache, where it
+# is installed, keeps one copy for all builds, the mutant copies included.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
 include tools/tools.mk
@@ -38,23 +54,27 @@ endif
 .PHONY: ci lint test elab coverage formal mutants model synth clean
 
 # CI
-# The checks run side by side, each into its own log, and the logs are shown
-# whole once all have finished. The coverage check runs every test.
+# The checks run side by side under one job limit, each into its own log, and
+# the logs are shown whole once all have finished. The coverage check runs
+# every test, and it starts first because it takes longest.
 CI_CHECKS := lint elab coverage formal mutants
+CI_LOGS := $(BUILD)/ci
 ci:
-	@mkdir -p $(BUILD)/ci; \
+	@rm -rf $(CI_LOGS); mkdir -p $(CI_LOGS)
+	@$(MAKE) --no-print-directory $(PARALLEL) $(addprefix $(CI_LOGS)/,$(addsuffix .rc,$(filter coverage,$(CI_CHECKS)) $(filter-out coverage,$(CI_CHECKS))))
+	@pass=0; fail=0; \
 	for check in $(CI_CHECKS); do \
-	  ( $(MAKE) --no-print-directory $$check > $(BUILD)/ci/$$check.log 2>&1; \
-	    echo $$? > $(BUILD)/ci/$$check.rc ) & \
-	done; wait; \
-	pass=0; fail=0; \
-	for check in $(CI_CHECKS); do \
-	  echo "==== $$check"; cat $(BUILD)/ci/$$check.log; \
-	  if [ "$$(cat $(BUILD)/ci/$$check.rc)" = 0 ]; then pass=$$((pass+1)); \
+	  echo "==== $$check ($$(cut -d' ' -f2 $(CI_LOGS)/$$check.rc 2>/dev/null) s)"; \
+	  cat $(CI_LOGS)/$$check.log; \
+	  if [ "$$(cut -d' ' -f1 $(CI_LOGS)/$$check.rc 2>/dev/null)" = 0 ]; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); echo "==== $$check FAILED"; fi; \
 	done; \
 	echo "ci: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+$(CI_LOGS)/%.rc:
+	@start=$$(date +%s); $(MAKE) --no-print-directory $* > $(CI_LOGS)/$*.log 2>&1; \
+	echo "$$? $$(($$(date +%s) - start))" > $@
 
 # LINT
 lint:
@@ -62,16 +82,28 @@ lint:
 	$(SLANG) --quiet --top $(TOP) -f $(SIM_F) -f $(RTL_F)
 
 # TESTS
-# Every test runs even after a failure, and the last line counts them.
+# The tests run side by side, each into its own log, and every test runs even
+# after a failure. The logs are printed in the order of the lists, and the last
+# line counts the tests. The top-level tests start first because their build
+# takes longest.
+TEST_LOGS := $(BUILD)/tests
 test:
+	@rm -rf $(TEST_LOGS); mkdir -p $(TEST_LOGS)
+	@$(MAKE) --no-print-directory $(PARALLEL) $(addprefix $(TEST_LOGS)/,$(addsuffix .rc,$(TOP_TESTS) $(UNIT_TESTS)))
 	@pass=0; fail=0; failed=""; \
 	for t in $(UNIT_TESTS) $(TOP_TESTS); do \
-	  if $(MAKE) --no-print-directory $$t; then pass=$$((pass+1)); \
+	  echo "---- $$t ($$(cut -d' ' -f2 $(TEST_LOGS)/$$t.rc 2>/dev/null) s)"; \
+	  cat $(TEST_LOGS)/$$t.log; \
+	  if [ "$$(cut -d' ' -f1 $(TEST_LOGS)/$$t.rc 2>/dev/null)" = 0 ]; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); failed="$$failed $$t"; fi; \
 	done; \
 	[ -z "$$failed" ] || echo "failed targets:$$failed"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+$(TEST_LOGS)/%.rc:
+	@start=$$(date +%s); $(MAKE) --no-print-directory $* > $(TEST_LOGS)/$*.log 2>&1; \
+	echo "$$? $$(($$(date +%s) - start))" > $@
 
 # STRUCTURAL CHECKS
 elab:
@@ -99,7 +131,7 @@ coverage:
 	rm -rf $(COV_BUILD)/dat $(COV_BUILD)/tb/*.dat
 	mkdir -p $(COV_BUILD)/dat
 	@status=0; \
-	XRT_COV_DIR=$(abspath $(COV_BUILD)/dat) $(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COV_BUILD) || status=1; \
+	$(MAKE) --no-print-directory test COVERAGE=1 BUILD=$(COV_BUILD) COV_DIR=$(abspath $(COV_BUILD)/dat) || status=1; \
 	python3 dv/coverage/coverage.py --dir $(COV_BUILD)/dat --dir $(COV_BUILD)/tb --exclude dv/coverage/exclusions.txt \
 	  --plan doc/test_plan.rst --known dv/tests/known_issues.txt --missed $(COV_BUILD)/missed.txt || status=1; \
 	exit $$status

@@ -28,12 +28,12 @@ test-sched: $(SCHED_BUILD)/small/Vtb_sched $(SCHED_BUILD)/tiny/Vtb_sched $(SCHED
 	@fail=0; \
 	for size in tiny small; do \
 	  for s in $(SCHED_SEEDS); do \
-	    if $(SCHED_BUILD)/$$size/Vtb_sched +verilator+seed+$$s +verilator+rand+reset+2 \
+	    if $(SCHED_BUILD)/$$size/Vtb_sched +verilator+seed+$$s +verilator+rand+reset+2 $(call cov_file,sched_$${size}_$$s) \
 	      > $(SCHED_BUILD)/$${size}_$$s.log 2>&1; then echo "sched $$size seed $$s: pass"; \
 	    else echo "sched $$size seed $$s: FAIL, see $(SCHED_BUILD)/$${size}_$$s.log"; fail=1; fi; \
 	  done; \
 	done; \
-	if $(SCHED_BUILD)/default/Vtb_sched +verilator+seed+1 +verilator+rand+reset+2 \
+	if $(SCHED_BUILD)/default/Vtb_sched +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,sched_default_1) \
 	  > $(SCHED_BUILD)/default_1.log 2>&1; then echo "sched default seed 1: pass"; \
 	else echo "sched default seed 1: FAIL, see $(SCHED_BUILD)/default_1.log"; fail=1; fi; \
 	exit $$fail
