@@ -191,3 +191,24 @@ that covers it now. A row whose test has not landed says so.
        ``make bench`` (0.826 visits per cycle, loaded instance latency
        median 41 cycles against 38 before); fetch unit test ``urgent_miss``
        (hits hold the picks, so record deliveries wait until they steal)
+   * - A ray pops the entry that empties a half, which asks for the refill of
+       a block it spilled earlier, and the write response of that block
+       comes back with an error one or two cycles later. The fault is
+       recorded, but the fill is still made ready and a read is issued for
+       the block whose write failed. The landing is discarded, so no entry is
+       wrong, but the read is wasted.
+     - low
+     - The slot control makes a fill ready only while the slot has no fault.
+     - stack proof ``order``; stack unit test, write error around the pop
+       that asks for the refill (offsets -2 to +2 cycles)
+   * - A stale resume waits at the return unit's check stage while a final
+       error response takes the error-log port. Malformed rays retiring every
+       cycle hold it, and every good resume behind it, for as long as the
+       stream lasts (214 cycles in the return unit test).
+     - medium
+     - After the first refusal the response register loads nothing for a
+       cycle, so a dropped resume waits at most two cycles. The
+       specification states the log deadline.
+     - return proofs (every task checks the two-cycle wait, ``progress``
+       admits retired rays); return unit test, stale resume under a stream
+       of error responses
