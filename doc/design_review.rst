@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed before any RTL was written, by readers who had
 no part in it and worked from the requirements and the plan alone. They
 worked concrete cases through the plan and kept only faults they could show.
-A second reading of the plan added the cases at the end of the table. The
-last rows are faults that measurements and proofs found in the RTL. Each
+A second reading of the plan added further cases, and the last rows are
+faults that measurements and proofs found in the RTL. Each
 row gives the failing case, its severity, what changed, and the test or run
 that covers it now. A row whose test has not landed says so.
 
