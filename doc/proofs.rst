@@ -13,8 +13,10 @@ end reads no SVA implications or sequences. The same rules are written as
 concurrent assertions at the end of each unit, where they run in every
 simulation with assertions on.
 
-``make formal`` runs every task of the table below, four at a time, each with
-a limit of 600 s. A task passes only when the engine proves every assertion
+``make formal`` runs every task of the table below, four at a time and the
+longest first, each with a limit of 1,200 s. The return unit's progress task
+takes about 340 s on a quiet machine and more than 600 s beside the other
+checks of ``make ci``. A task passes only when the engine proves every assertion
 (to the stated depth for a bounded task), or reaches every cover point in a
 cover task. A counterexample, an undecided
 result, a tool error or the time limit fails the target. The last line counts
@@ -31,9 +33,9 @@ Reductions
   to meet on one slot, register or line. The return unit and the scheduler
   run with 2 slots and the miss registers with 2 registers and 4 lines,
   because the first runs with 4 slots and 4 registers did not finish within
-  the limit. With 4 miss registers the progress task is proved
-  (``progress_regs4``), and the order task still did not finish within the
-  limit.
+  600 s. With 4 miss registers the progress task is proved
+  (``progress_regs4``), and the order task still did not finish within
+  600 s.
 - The fetch harness runs the whole fetch unit (tags, data RAM, miss
   registers, waiter lists, replay, overflow list, S1 to S4 and the credits)
   with 4 slots, 2 sets of 2 ways and pipe FIFO depths of 2 (box), 3
@@ -60,7 +62,7 @@ Reductions
   its tail, the register table and the AR queue follow the burst shadow, the
   walk and the pending walk carry their register's line and error flag, and
   a hit or a walk holds the way it reads. Without them abc pdr did not finish
-  these three tasks within the limit. The ``credits`` task needs no
+  these three tasks within 600 s. The ``credits`` task needs no
   strengthening and runs on abc pdr.
 - Progress tasks hold every ready input of the environment high and check a
   cycle bound. The other tasks leave every ready input free.
@@ -108,7 +110,7 @@ configuration.
 - abc pdr did not converge on either property. Runs of 3 to 8 minutes, some
   with one ray, one open write, no BLAS operations or a depth of 6, were
   stopped with the frame count still rising. The tasks are therefore bounded
-  checks from reset, at the depths that fit the limit.
+  checks from reset, at depths that finish within 600 s on a loaded machine.
 - A quiet environment keeps one ray on slot 0 with no AXI errors and no
   stalls. Its traces are traces of the full environment. The ``order_quiet``
   and ``entries_quiet`` tasks also leave out BLAS entry and exit, which makes
@@ -310,7 +312,7 @@ Not covered
   delivered twice, but no task bounds the time from a pick to its delivery.
   A trial task with 3 slots and 2 registers, asserting a bound of 100 cycles
   while the memory, the pipes and the error port never stall, did not
-  finish within the limit on abc pdr. The rule that holds a released
+  finish within 600 s on abc pdr. The rule that holds a released
   overflow ray back from the last free register when S1 may take it only
   affects progress, so no fetch task checks it.
 - The fetch harness checks no line data, because the data is tied to zero.

@@ -7,13 +7,20 @@ cd "$(dirname "$0")/../.."
 build=$(realpath -m "${BUILD:-build}/formal")
 cd dv/formal
 jobs=${FORMAL_JOBS:-4}
-limit=${FORMAL_TIMEOUT:-600}
+limit=${FORMAL_TIMEOUT:-1200}
 mkdir -p "$build"
 
-# harness task
+# harness task, the longest first, because they start in list order
 tasks="
-return responses
 return progress
+stack entries
+stack entries_quiet
+fetch waiters_regs4
+stack order_quiet
+stack cover
+fetch cover
+fetch waiters
+return responses
 return resume
 return resume_stale
 return cover
@@ -24,20 +31,13 @@ mshr order
 mshr progress
 mshr cover
 mshr progress_regs4
-fetch waiters
 fetch lines
 fetch bursts
 fetch credits
-fetch cover
-fetch waiters_regs4
 fetch lines_regs4
 fetch bursts_regs4
 fetch credits_regs4
 stack order
-stack order_quiet
-stack entries
-stack entries_quiet
-stack cover
 stack cover_tlas
 "
 # The stack tasks are bounded checks: order 15 cycles, order_quiet 21,
