@@ -306,7 +306,7 @@ Measure        Reached               Goal
 =============  ====================  ====
 line points    97.2% (697 of 717)    90%
 branch points  99.2% (917 of 924)    90%
-cover points   51 of 51              all
+cover points   52 of 52              all
 =============  ====================  ====
 
 Every file of ``rtl/`` reaches 100% of both kinds except the following.
@@ -314,7 +314,7 @@ Every file of ``rtl/`` reaches 100% of both kinds except the following.
 ==================  ==============  ==============
 File                Line points     Branch points
 ==================  ==============  ==============
-xrt_ctrl.sv         48 of 52        55 of 56
+xrt_ctrl.sv         49 of 53        57 of 58
 xrt_intake.sv       36 of 42        33 of 34
 xrt_sched.sv        26 of 26        63 of 64
 xrt_stack.sv        45 of 45        81 of 84

@@ -97,9 +97,9 @@ register values, so its cycle counts differ slightly.
 | the same two under the benchmark's load | entry: median 41, 99th percentile 63, maximum 198; exit: median 5, 99th percentile 8, maximum 30 | reported, see known issues | `test` (case `bench`) |
 | top-level cases, bit-exact against the reference model | 22 of 22 | all | `test` |
 | line and branch coverage of `rtl/` | 97.2% of line points, 99.2% of branch points | 90% each, met | `coverage` |
-| cover points of the test plan | 49 of 51; the three that depend on when a stack error arrives are hit in some builds only (known issues) | all | `coverage` |
+| cover points of the test plan | 52 of 52 | all | `coverage` |
 | proofs at small sizes | 27 of 27 tasks pass: unbounded proofs of the return unit and scheduler (2 slots), the miss registers (2 and 4 registers) and the fetch unit (4 slots, 2 and 4 registers), bounded stack proofs of 15 to 21 cycles (2 slots), and their cover tasks | all | `formal` |
-| mutants (30 deliberate one-line faults, each against its test) | 29 killed, 1 waived with its reason | at most 2 waived | `mutants` |
+| mutants (30 deliberate one-line faults, each against its test) | 30 killed, none waived | at most 2 waived | `mutants` |
 | Murphi protocol models | 7 of 7 pass (the longest 156 s) | all | `model` |
 | timing at the ASAP7 slow corner, whole top flattened | met with 51 ps to spare by the layout estimate; 727,452 cells; netlist before repair -564.2 ps on the stack's event stage | 2.604 ns | `synth` |
 | unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no violation, meet setup and hold at both corners and are proved equal (worst WC setup +146.9 ps on xrt_stack, worst hold +7.3 ps at BC on xrt_intake) | every unit | `pnr` |
