@@ -95,7 +95,7 @@ register values, so its cycle counts differ slightly.
 | instance record to first BLAS lookup, no load | at most 35 cycles | at most 40, met | `test` (case `latency`) |
 | BLAS exit to next TLAS lookup, no load | 3 cycles | at most 4, met | `test` (case `latency`) |
 | the same two under the benchmark's load | entry: median 41, 99th percentile 63, maximum 198; exit: median 5, 99th percentile 8, maximum 30 | reported, see known issues | `test` (case `bench`) |
-| top-level cases, bit-exact against the reference model | 22 of 22 | all | `test` |
+| top-level cases, bit-exact against the reference model | 27 of 27 | all | `test` |
 | line and branch coverage of `rtl/` | 97.2% of line points, 99.2% of branch points | 90% each, met | `coverage` |
 | cover points of the test plan | 52 of 52 | all | `coverage` |
 | proofs at small sizes | 27 of 27 tasks pass: unbounded proofs of the return unit and scheduler (2 slots), the miss registers (2 and 4 registers) and the fetch unit (4 slots, 2 and 4 registers), bounded stack proofs of 15 to 21 cycles (2 slots), and their cover tasks | all | `formal` |
