@@ -105,7 +105,7 @@ register values, so its cycle counts differ slightly.
 | unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no violation, meet setup and hold at both corners and are proved equal (worst WC setup +146.9 ps on xrt_stack, worst hold +7.3 ps at BC on xrt_intake) | every unit | `pnr` |
 | synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (22,734 cycles, 96 s) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known | passes (37 cycles) | pass | `gate-reset` |
-| `make ci` on a clean clone, 8 cores | 15 minutes (922 s; coverage 838 s, mutants 642 s, formal with the longest proof 431 s) | about 30 minutes, met | `ci` |
+| `make ci` on a clean clone, 8 cores | 15 minutes (922 s; coverage 838 s, formal 642 s, mutants 916 s) | about 30 minutes, met | `ci` |
 
 ### Throughput and the node cache
 
