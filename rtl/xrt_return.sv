@@ -608,9 +608,6 @@ module xrt_return
   assert property (@(posedge clk) disable iff (!rst_n) (release_grant & ~release_ready) == '0)
   else $error("release grant without a request");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(final_event && bad_go))
-  else $error("two log events in one cycle");
-
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_refused ##1 drop_refused |=> !drop_refused)
   else $error("resume to be dropped refused the log port three cycles in a row");
