@@ -118,6 +118,7 @@ module xrt_stack_slots
     outcome_t event_in;
     logic [COUNT_W-1:0] count_next;
     logic faulted;
+    logic has_fault;  // held before this cycle or taken in it
     logic is_parked;
 
     next = now;
@@ -158,12 +159,14 @@ module xrt_stack_slots
       end
     end
 
+    has_fault = faulted || (now.fault != FAULT_NONE);
+
     // parking and waking
     is_parked = (now.parked && !event_in.retry) || event_in.park;
     if (event_in.park) begin
       next.park_leave = event_in.park_leave;
     end
-    if (is_parked && (faulted || (now.fault != FAULT_NONE) || event_in.wake)) begin
+    if (is_parked && (has_fault || event_in.wake)) begin
       next.parked = 1'b0;
       next.wake_pending = 1'b1;
     end else begin
@@ -188,12 +191,12 @@ module xrt_stack_slots
       // The event's own spill counts as earlier than its fill. A fault that
       // reached the slot after the event was judged cancels the fill.
       next.fill_wait  = count_next != '0;
-      next.fill_ready = (count_next == '0) && (now.fault == FAULT_NONE) && !faulted;
+      next.fill_ready = (count_next == '0) && !has_fault;
     end else if (now.fill_wait && (count_next == '0)) begin
       // the last earlier B response is in, so the fill may issue unless the
       // ray has a fault by now
       next.fill_wait  = 1'b0;
-      next.fill_ready = now.live && (now.fault == FAULT_NONE) && !faulted;
+      next.fill_ready = now.live && !has_fault;
     end else if (side.fill_taken) begin
       next.fill_ready = 1'b0;
     end
