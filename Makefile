@@ -72,9 +72,14 @@ ci:
 	echo "ci: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
+# One target into its own log, with its exit code and run time in NAME.rc
+define logged_run
+@start=$$(date +%s); $(MAKE) --no-print-directory $* > $(@D)/$*.log 2>&1; \
+echo "$$? $$(($$(date +%s) - start))" > $@
+endef
+
 $(CI_LOGS)/%.rc:
-	@start=$$(date +%s); $(MAKE) --no-print-directory $* > $(CI_LOGS)/$*.log 2>&1; \
-	echo "$$? $$(($$(date +%s) - start))" > $@
+	$(logged_run)
 
 # LINT
 lint:
@@ -102,8 +107,7 @@ test:
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
 
 $(TEST_LOGS)/%.rc:
-	@start=$$(date +%s); $(MAKE) --no-print-directory $* > $(TEST_LOGS)/$*.log 2>&1; \
-	echo "$$? $$(($$(date +%s) - start))" > $@
+	$(logged_run)
 
 # STRUCTURAL CHECKS
 elab:
