@@ -154,7 +154,7 @@ Code  Name              Cause
 10    NESTED_INSTANCE   an instance reference was reached below an instance
 11    AXI_READ          an error response on a line the ray was waiting for
 12    AXI_WRITE         an error response on a spill write of the ray
-13    STACK_OVERFLOW    the ray's stack would exceed its limit
+13    STACK_OVERFLOW    the ray dropped a push at its stack limit, see Stack limit
 14    BAD_MATRIX        logged only: an instance was rejected by the matrix check
 15    BAD_RESUME        logged only: a resume command for no waiting candidate
 ====  ================  ========================================================
@@ -478,9 +478,8 @@ Node
 The box test orders the entered children nearest first. Children removed by
 the skip filters are dropped. With no child left the walk pops. Otherwise the
 nearest is taken next and the others are pushed farthest first, so the
-second nearest ends up on top of the stack. The pushes come first, so a node
-whose other children do not fit ends the ray with STACK_OVERFLOW before its
-nearest child is taken.
+second nearest ends up on top of the stack. Pushes that do not fit under
+the stack limit are dropped, as described in Stack limit.
 
 Triangle leaf
 ~~~~~~~~~~~~~
@@ -512,9 +511,22 @@ taken.
 Stack limit
 ~~~~~~~~~~~
 
-A ray's stack holds 256 entries, the first 16 of them on chip. A push that
-would exceed 256 entries ends the ray with STACK_OVERFLOW. The stack's memory
-traffic is described in Stack spill and fill.
+A ray's stack holds 256 entries, the first 16 of them on chip. The pushes of
+a node are made in their order, farthest child first, and those that would
+take the stack past 256 entries are dropped. A ray that drops a push is
+marked as overflowed, and the mark stays until the ray ends. Nothing else
+about the walk changes: the nearest child is still taken, candidates still go
+out, and visits count toward VISIT_LIMIT as before.
+
+A marked ray that would end with HIT or MISS ends with STACK_OVERFLOW
+instead, with no hit fields. This applies wherever HIT or MISS would be
+given, that is at the end of the TLAS, at a commit under
+TERMINATE_ON_FIRST_HIT and on an ``end`` command. Every other ending keeps
+its own code, so a marked ray that reaches the visit limit ends with
+VISIT_LIMIT. A child that points back at an ancestor therefore ends with
+VISIT_LIMIT however many entries each trip around the loop pushes.
+
+The stack's memory traffic is described in Stack spill and fill.
 
 Candidates and resume
 ~~~~~~~~~~~~~~~~~~~~~
