@@ -40,7 +40,7 @@ Test command: `make ci`
   registers that merge same-line misses, out-of-order AXI IDs, replay of
   filled lines to every waiter, and a window check before any request.
   Instance records are read as their own 64-byte half and served from the
-  fill buffer without taking a cache line.
+  replay line buffer without taking a cache line.
 - The box pipeline tests four children a cycle in an extended format that
   neither overflows nor underflows, widens each interval by 2^-20 and sorts hit
   children by entry distance.
@@ -62,6 +62,32 @@ The interface is specified in `doc/interface.rst`. The design review table is
 `doc/protocol_models.rst`, the test plan with its cover points and coverage
 in `doc/test_plan.rst`, and the proofs in `doc/proofs.rst`. Tool versions and
 which tool runs each step are in `tools/README.rst`.
+
+## Release 1.0
+
+This is release 1.0, and the VERSION register reads 0x00010000. It contains
+the RTL of `xrt_top` and its twelve units (ray intake, ray store, scheduler,
+node fetch, box, triangle and transform pipelines, traversal control, stack
+manager, return, control registers and memory port) with the features above,
+the interface specification, the C reference model, the testbench with its
+unit tests and top-level cases, the proofs, the protocol models, and the
+synthesis and layout scripts. Lint, test, elab, coverage, formal, mutants,
+synth, pnr and the gate-level runs pass, with the figures in Measured
+results.
+
+A push that would take a ray's stack past its limit of 256 entries is
+dropped and marks the ray. The walk goes on, and the marked ray ends with
+STACK_OVERFLOW where it would have ended with HIT or MISS, so it ends with
+VISIT_LIMIT or STACK_OVERFLOW unless another error ends it first (interface
+specification, section Stack limit).
+
+None of the known issues is a wrong result, a lost response or a hang.
+Under the benchmark's load the latency maxima of BLAS entry and exit are
+above their targets, which the uncontended case meets. The whole top is laid
+out unit by unit only, so paths between units are timed by the synthesis
+estimate alone. Some proofs are bounded or run at small sizes, and the
+synthesized netlist is simulated with one top-level case. The full list is
+in `dv/tests/known_issues.txt`.
 
 ## Make targets
 
@@ -114,39 +140,35 @@ BLASes (two 80-triangle icospheres and two 48-triangle soups), with 341 TLAS
 node lines and 512 record lines. The rays run between random points of the
 scene box. Its parameters are in `dv/tests/cases/bench.cfg`.
 
-The unit used to be bound by the read bus: it read 58,298 lines for 194,316
-visits (0.745 visits per cycle) with the bus 90% busy while a read waited.
-`make bench` splits the reads by kind and cause for the RTL (a monitor in the
-testbench) and for the cache model. Nearly every read was a re-read after an
-eviction, and instance records took 17,658 of them, each a whole line for a
-64-byte record that was rarely hit again before it evicted a node line. The
-gap to the earlier model figure (55,101 reads, 0.797) came from the model's
-unlimited miss registers and short loop, not from a design fault. With 128
-registers and a 100-cycle loop the model reads 58,476 lines and gives 0.743.
+The node cache reads an instance record as its own 64-byte half (two beats
+at base + record offset x 64), serves its waiters from the replay line buffer
+and never installs it. A record is rarely looked up again before its line
+would be evicted, so a whole-line read would carry 64 bytes that are never
+used, and an installed record would evict node lines that are hit again. A
+record lookup therefore misses unless its line is also cached as a node or
+triangle line. Record deliveries steal a pick of the scheduler only after
+four cycles, like any other replay. With deliveries that steal a pick at
+once, the benchmark measured 0.795 visits per cycle.
 
-We tried the candidate policies in the cache model first (128 miss registers,
-100-cycle loop, `xrt_cache_sim` options in brackets):
+We measured the candidate policies in the cache model, `xrt_cache_sim` with
+128 miss registers and a 100-cycle loop and the options in brackets.
+`make bench` runs the built one. Bottom TLAS nodes as the next victim gain
+little in the model, and in the RTL they measured 0.789 against 0.795
+without them, both with deliveries that steal a pick at once, so they are
+not built.
 
 | candidate | hit rate | line reads | bytes a visit | visits per cycle (model) |
 | --- | --- | --- | --- | --- |
-| as built before | 69.91% | 58,476 | 38.5 | 0.743 |
+| whole lines, records installed as most recent (default) | 69.91% | 58,476 | 38.5 | 0.743 |
 | records installed as the next victim (`--inst=lru`) | 70.87% | 56,611 | 37.3 | 0.773 |
-| records not installed, served from the fill buffer (`--inst=none`) | 71.83% | 54,734 | 36.1 | 0.808 |
+| records not installed, served from the line buffer (`--inst=none`) | 71.83% | 54,734 | 36.1 | 0.808 |
 | records read as their 64-byte half and installed (`--inst-half`) | 66.88% | 64,367 | 35.1 | 0.779 |
 | half read, not installed (`--inst=none --inst-half`), built | 70.41% | 57,505 | 29.8 | 0.855 |
 | top 4 TLAS levels locked (`--pin=4`) | 71.35% | 55,675 | 36.7 | 0.785 |
-| half read, not installed, bottom TLAS nodes as next victim | 70.90% | 56,548 | 29.2 | 0.858 |
+| half read, not installed, bottom TLAS nodes as next victim (`--inst=none --inst-half --leaf=lru`) | 70.90% | 56,548 | 29.2 | 0.858 |
 
-We built the half read without install: a record read is two beats at
-base + record offset x 64, its waiters are served from the replay line
-buffer, and the record never takes a cache line. That measured 0.795 in
-`make bench`, because every record lookup now missed and every record
-delivery stole the scheduler's pick at once. The second step lets record
-deliveries steal a pick only after four cycles, like any other replay, and
-the unit reaches 0.826. Installing bottom TLAS nodes as the next victim was
-tried after the first step and measured 0.789, so it was not kept.
-
-RTL line reads in the benchmark after both steps (`make bench`):
+`make bench` also splits the RTL's line reads by kind and cause, through a
+monitor in the testbench.
 
 | kind | lookups | hits | line reads | first reference | after eviction | other | bytes |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -156,15 +178,15 @@ RTL line reads in the benchmark after both steps (`make bench`):
 | triangle line | 20,749 | 8,326 | 8,539 | 207 | 8,332 | 0 | 1,092,992 |
 | stack fill | | | 1 | | | | 32 |
 
-No read followed a resume. The records' "other" reads are re-reads of
-records that are never installed. The read bus is busy in 177,491 of the
-233,570 cycles in which a node read waits (76%, against 90% before).
+No read follows a resume. The records' "other" reads are re-reads of records
+that are never installed. The read bus is busy in 177,491 of the 233,570
+cycles in which a node read waits (76%).
 
-The express order in the scheduler replaced the eight-entry express FIFO,
-whose overflow waited in the age order. Express rays are now picked in the
-order they were made ready, within N + ceil(N / 15) + 3 picks for N - 1 rays
-ahead, and the loaded maxima fell from 619 and 685 cycles to the figures
-above.
+The loaded latency maxima in Measured results come from express rays that
+wait behind other express rays, starvation turns and replay deliveries. The
+scheduler picks express rays in the order they were made ready, and the
+interface specification bounds that wait in picks (section Where requests
+meet).
 
 ### Layout
 
@@ -197,15 +219,15 @@ hold buffers included. The equivalence checker compares each routed netlist
 with its RTL from one reset cycle, with the RAM macros compared at their pins.
 
 The register files and RAM tiles have every signal pin on one vertical edge,
-on M4, with the macro's own supply pins 24 nm inside. Left to the macro
-placer they were packed 1 to 3 um apart and the router failed at those pins
-(4,965 violations on xrt_raystore). A script in `syn/` now places them in
-columns from both core edges, pins facing the middle, with a 12 um channel in
-front of every pin edge, the pins on the M4 tracks and an M5 track 1 nm
-inside the pin edge, and keeps M5 off a strip along each register file's pin
-edge. xrt_fetch has 4,566 ports, which overflowed the global route beside its
-RAM columns, so its ports sit on the top and bottom edges between the columns
-of a fixed 340 um die, with a 20 um channel.
+on M4, with the macro's own supply pins 24 nm inside. The macro placer packs
+them 1 to 3 um apart, where the router fails at those pins (4,965 violations
+on xrt_raystore). A script in `syn/` therefore places them in columns from
+both core edges, pins facing the middle, with a 12 um channel in front of
+every pin edge, the pins on the M4 tracks and an M5 track 1 nm inside the pin
+edge, and keeps M5 off a strip along each register file's pin edge. The
+global route beside the RAM columns of xrt_fetch cannot take its 4,566 ports,
+so they sit on the top and bottom edges between the columns of a fixed
+340 um die, with a 20 um channel.
 
 The port clock takes one latency for both corners, so port paths into the
 RAM macros read about 150 ps short of hold at WC and are padded with hold
