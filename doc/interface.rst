@@ -90,11 +90,10 @@ more than one of bits 0, 1, 5 and 6, with bits 3 and 4 both set, with bits 7
 and 8 both set, or with bit 7 together with bit 3 or 4 is retired with
 BAD_FLAGS.
 
-The opacity of a triangle is
-decided in this order, each step overriding the one before: the triangle's
-own opaque bit, the instance's force flags (FORCE_OPAQUE wins when an
-instance sets both), and the ray's force flags. The cull flags then act on
-the final opacity.
+The opacity of a triangle is decided in this order, each step overriding
+the one before: the triangle's own opaque bit, the instance's force flags
+(FORCE_OPAQUE wins when an instance sets both), and the ray's force flags.
+The cull flags then act on the final opacity.
 
 Resume command
 ~~~~~~~~~~~~~~
@@ -125,8 +124,8 @@ Field       Bits   Meaning
 ==========  =====  ==============================================================
 
 A candidate has status 0. A final response with status HIT carries the
-closest committed hit. Every
-other final response has ``hit`` = 0 and all fields zero. A candidate has
+closest committed hit. Every other final response has ``hit`` = 0 and all
+fields zero. A candidate has
 ``hit`` = 1. A triangle candidate carries its own t, u, v, primitive ID and
 facing. A procedural candidate carries ``prim_kind`` = 1, ``prim_id`` = the
 primitive index from the reference (bits 29:0), ``t`` = the ray's current
@@ -181,8 +180,8 @@ stack spill write   0x00    1       32 B  INCR   spill base + slot x 1024 + bloc
 ``ARCACHE`` and ``AWCACHE`` are 0011, the protection bits are 000, ``WSTRB``
 is all ones and ``WLAST`` is set. The record offset is bits 29:0 of the
 instance reference. A node or record read's ID is the miss register that
-owns it. At most 128 node and record reads are outstanding, and an ID is not reused
-until the last beat of its previous burst has arrived. Beats of different
+owns it. At most 128 node and record reads are outstanding, and an ID is not
+reused until the last beat of its previous burst has arrived. Beats of different
 bursts may arrive interleaved and in any order between IDs. Fill reads and
 spill writes use one ID each, so their responses return in issue order.
 ``RREADY`` and ``BREADY`` are high whenever the unit is out of reset.
@@ -196,15 +195,14 @@ ends every ray waiting for that record with AXI_READ.
 Instance records are never cached. Rays that miss on one record while its
 read is outstanding share that read, and a ray that looks up the record
 after the deliveries of that read have started issues a new read. A record
-lookup still compares the cache tags, so a line that is cached because it
-was also reached as a node or triangle line serves the record from the
-cache, even while a record read of the same half is outstanding. A record
-lookup that misses counts in PERF_CACHE_MISSES. An error on a spill write ends its ray
-with AXI_WRITE at the ray's next step, or is only logged if the ray has
-already ended.
+lookup compares the cache tags all the same, so a line that is cached
+because it was also reached as a node or triangle line serves the record
+from the cache, even while a record read of the same half is outstanding. A
+record lookup that misses counts in PERF_CACHE_MISSES.
 
-AW and W of one spill are presented independently, and neither waits for
-the other's ready.
+An error on a spill write ends its ray with AXI_WRITE at the ray's next
+step, or is only logged if the ray has already ended. AW and W of one spill
+are presented independently, and neither waits for the other's ready.
 
 Memory formats
 --------------
@@ -533,9 +531,9 @@ Candidates and resume
 
 A candidate response carries a handle made of the slot and a 4-bit sequence
 number. Each slot's number is zero after reset and is incremented (modulo 16)
-for every candidate of the slot, before it is sent, so the first candidate of
-a slot after reset carries 1. Slot reuse does not reset it. The ray waits from the
-cycle the shader accepts the candidate. A resume command whose slot is not
+for every candidate of the slot, before it is sent, so the first candidate
+of a slot after reset carries 1. Slot reuse does not reset it. The ray waits
+from the cycle the shader accepts the candidate. A resume command whose slot is not
 waiting, or whose sequence number differs from the last candidate's, is
 dropped and logged as BAD_RESUME. That includes a second command for the same
 candidate and a command sent before the candidate response was accepted.
@@ -704,9 +702,8 @@ only while the unit is idle. A write to them at any other time gets
 values it started with. A ray accepted in the write's setup cycle makes the
 unit busy for that write. The window holds (``WINDOW_LIMIT`` -
 ``WINDOW_BASE``) / 128 lines, or none when the limit is not above the base,
-and at most 2^30 lines.
-Writing the window base does not invalidate the cache by itself, because the
-cache holds window-relative lines. Software must set INVALIDATE after it
+and at most 2^30 lines. Writing the window base does not invalidate the
+cache by itself, because the cache holds window-relative lines. Software must set INVALIDATE after it
 changes the memory contents or the window base.
 
 ENABLE low stops the intake of new rays. Rays already accepted run to their
