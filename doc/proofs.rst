@@ -32,10 +32,9 @@ Reductions
 - Slot, register and line numbers take a few values, enough for two requests
   to meet on one slot, register or line. The return unit and the scheduler
   run with 2 slots and the miss registers with 2 registers and 4 lines,
-  because the first runs with 4 slots and 4 registers did not finish within
+  because at 4 slots and 4 registers their tasks do not finish within
   600 s. With 4 miss registers the progress task is proved
-  (``progress_regs4``), and the order task still did not finish within
-  600 s.
+  (``progress_regs4``), but the order task does not finish within 600 s.
 - The fetch harness runs the whole fetch unit (tags, data RAM, miss
   registers, waiter lists, replay, overflow list, S1 to S4 and the credits)
   with 4 slots, 2 sets of 2 ways and pipe FIFO depths of 2 (box), 3
@@ -61,8 +60,8 @@ Reductions
   a chain of distinct parked slots from its head (or the walk position) to
   its tail, the register table and the AR queue follow the burst shadow, the
   walk and the pending walk carry their register's line and error flag, and
-  a hit or a walk holds the way it reads. Without them abc pdr did not finish
-  these three tasks within 600 s. The ``credits`` task needs no
+  a hit or a walk holds the way it reads. Without them abc pdr does not
+  finish these three tasks within 600 s. The ``credits`` task needs no
   strengthening and runs on abc pdr.
 - Progress tasks hold every ready input of the environment high and check a
   cycle bound. The other tasks leave every ready input free.
@@ -107,10 +106,10 @@ configuration.
   error.
 - The window covers every block. Its bound registers have no reset and
   constant inputs, so the front end folds them to their settled values.
-- abc pdr did not converge on either property. Runs of 3 to 8 minutes, some
-  with one ray, one open write, no BLAS operations or a depth of 6, were
-  stopped with the frame count still rising. The tasks are therefore bounded
-  checks from reset, at depths that finish within 600 s on a loaded machine.
+- abc pdr does not converge on either property. Runs of 3 to 8 minutes, some
+  with one ray, one open write, no BLAS operations or a depth of 6, end with
+  the frame count still rising. The tasks are therefore bounded checks from
+  reset, at depths that finish within 600 s on a loaded machine.
 - A quiet environment keeps one ray on slot 0 with no AXI errors and no
   stalls. Its traces are traces of the full environment. The ``order_quiet``
   and ``entries_quiet`` tasks also leave out BLAS entry and exit, which makes
@@ -288,31 +287,30 @@ Results
 
 ``make formal`` passes all 27 tasks. The four stack proof tasks are bounded
 at the depths in the table, and every other task is an unbounded proof or a
-cover task. ``return`` ``resume`` passes since the return unit
-judges a resume against the slot state when it is accepted. Before that
-change its counterexample showed a design fault. The unit judged a resume at
-its check stage, behind a two-entry skid buffer, so a resume sent before its
-candidate response was accepted, and held in the skid buffer while the
-shader accepted the candidate, was judged against the new waiting state and
-acted. The specification drops it (Candidates and resume).
+cover task.
 
-The stack harness found a fault, which is fixed in the RTL. When a spill
-write error reached a slot while one of its events was asking for a fill,
-the fault was recorded but the fill was still made ready, so it was issued
-for the block whose write had failed. The landing was discarded because the
-ray had a fault, so no entry was corrupted, but the read was wasted and broke
-the rule that a fill reads only a stored block (``fill_of_stored_block``).
-The slot control now makes a fill ready only while the slot has no fault.
-Before that change the ``stack`` ``order`` task failed at cycle 13.
+The ``return`` ``resume`` task covers a resume sent before its candidate
+response is accepted. The return unit judges a resume against the slot state
+in the cycle it accepts the resume, not at its check stage behind the
+two-entry skid buffer. A resume held in the skid buffer while the shader
+accepts the candidate is therefore dropped, as the specification requires
+(Candidates and resume).
+
+The ``stack`` ``order`` task covers a spill write error that reaches a slot
+while one of its events asks for a fill. The slot control makes a fill ready
+only while the slot has no fault, so no fill is issued for a block whose
+write failed, and a fill reads only a stored block
+(``fill_of_stored_block``).
 
 Not covered
 -----------
 
 - The fetch proofs are of safety only. They show that no visit is lost or
   delivered twice, but no task bounds the time from a pick to its delivery.
-  A trial task with 3 slots and 2 registers, asserting a bound of 100 cycles
-  while the memory, the pipes and the error port never stall, did not
-  finish within 600 s on abc pdr. The rule that holds a released
+  A task with 3 slots and 2 registers that asserts a bound of 100 cycles
+  while the memory, the pipes and the error port never stall does not
+  finish within 600 s on abc pdr, so it is not part of ``make formal``. The
+  rule that holds a released
   overflow ray back from the last free register when S1 may take it only
   affects progress, so no fetch task checks it.
 - The fetch harness checks no line data, because the data is tied to zero.
@@ -336,21 +334,18 @@ Not covered
 Mutant equivalence
 ------------------
 
-Two rows of the mutant table survived their tests and were waived as
-unobservable. Each was put to eqy, the mutated copy against the original RTL,
-comparing the unit from its ports (``dv/mutants/prove_equivalent.sh`` with the
-configuration in ``dv/mutants/eqy``). ``make mutants`` accepts a waiver that
-claims equivalence only when that proof passes in the same run.
+``make mutants`` accepts a waiver that claims a mutant unobservable only
+when eqy proves the mutated copy equal to the original RTL in the same run,
+comparing the unit from its ports (``dv/mutants/prove_equivalent.sh`` with
+the configuration in ``dv/mutants/eqy``). No row of the mutant table is
+waived. Two mutants are killed by directed checks:
 
-- The wide subtract's carry mutant (m23) is not equivalent. The mutated
-  carry also differs in a subtraction whose far sum loses its leading bit
-  while bits remain below the low rounding position. The operands
-  p = 0x076DC00000000001 and q = 0x0774801000000000 give 0x800003F5 against
-  0x800003F4 from the reference. The wide subtract test applies this vector
-  and kills the mutant, so the row is no longer waived.
-- The PSLVERR reset mutant (m24) is not equivalent either. PSLVERR differs
-  while reset is asserted and until the first transfer. The eqy run on the
-  control unit did not finish within 10 minutes. The interface specification
-  now gives PSLVERR's value from reset to the first transfer, the control unit
-  test checks it in reset, and the mutant is killed, so the row is no longer
-  waived.
+- The wide subtract's carry mutant (m23) differs in a subtraction whose far
+  sum loses its leading bit while bits remain below the low rounding
+  position. The operands p = 0x076DC00000000001 and q = 0x0774801000000000
+  give 0x800003F5 against 0x800003F4 from the reference. The wide subtract
+  test applies this vector.
+- The PSLVERR reset mutant (m24) differs while reset is asserted and until
+  the first transfer. The interface specification gives PSLVERR's value over
+  that time (Clock and reset), and the control unit test checks it in reset.
+  eqy does not decide this mutant on the control unit within 10 minutes.
