@@ -310,9 +310,8 @@ Not covered
   A task with 3 slots and 2 registers that asserts a bound of 100 cycles
   while the memory, the pipes and the error port never stall does not
   finish within 600 s on abc pdr, so it is not part of ``make formal``. The
-  rule that holds a released
-  overflow ray back from the last free register when S1 may take it only
-  affects progress, so no fetch task checks it.
+  rule that holds a released overflow ray back from the last free register
+  when S1 may take it only affects progress, so no fetch task checks it.
 - The fetch harness checks no line data, because the data is tied to zero.
   A wrong way is caught only through the tags (``lines``).
 - The stack proofs are bounded. The cover task finds the first fill request
