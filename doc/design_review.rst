@@ -5,9 +5,9 @@ The architecture was reviewed before any RTL was written, by readers who had
 no part in it and worked from the requirements and the plan alone. They
 worked concrete cases through the plan and kept only faults they could show.
 A second reading of the plan added further cases, and the last rows are
-faults that measurements and proofs found in the RTL. Each
-row gives the failing case, its severity, what changed, and the test or run
-that covers it now. A row whose test has not landed says so.
+faults that measurements and proofs found in the RTL. Each row gives the
+failing case, its severity, the fix, and the test or run that covers it. A
+row covered by a one-off run says so.
 
 .. list-table::
    :header-rows: 1
@@ -49,8 +49,8 @@ that covers it now. A row whose test has not landed says so.
      - medium
      - Miss registers with an instance waiter go to the head of the replay
        queue, and transform results go first into traversal control. Their
-       deliveries first stole a pick at once, which the last row of this
-       table changed.
+       deliveries steal a pick as described in the row on instance records
+       read as their half.
      - fetch unit tests ``inst_jump``, ``inst_start``; top-level case ``latency`` (at most 40 cycles)
    * - Slot 5 ends after "end", a new ray takes slot 5 and sends a candidate,
        and a duplicate "end" for the old ray commits the new ray's candidate.
@@ -107,7 +107,7 @@ that covers it now. A row whose test has not landed says so.
      - medium
      - Tags and CAM use window-relative line numbers formed by traversal
        control, and the append moves to S2.
-     - ``make synth SYNTH_TOP=xrt_fetch``: S1 has no adder, and the unit met 2.604 ns by the synthesis estimate before the replay prefetch was added (not rerun since)
+     - ``make synth SYNTH_TOP=xrt_fetch``: S1 has no adder. The unit's own figure (2.604 ns met by the synthesis estimate) is from its RTL without the replay prefetch
    * - Credits held over the pipe latency need about 42 triangle and 31
        transform entries, over the flop limit.
      - medium
@@ -190,7 +190,7 @@ that covers it now. A row whose test has not landed says so.
        record comes up to five cycles after the one before it.
      - top-level case ``latency`` (at most 40 cycles, measured 35);
        ``make bench`` (0.826 visits per cycle, loaded instance latency
-       median 41 cycles against 38 before); fetch unit test ``urgent_miss``
+       median 41 cycles against 38 with deliveries that steal at once); fetch unit test ``urgent_miss``
        (hits hold the picks, so record deliveries wait until they steal)
    * - A ray pops the entry that empties a half, which asks for the refill of
        a block it spilled earlier, and the write response of that block

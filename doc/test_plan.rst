@@ -338,12 +338,12 @@ The others are:
   at seven. The assertion beside it fails at four, so a passing run never
   gets there. It stays in the figures because the exclusion list works by
   line, and the counting arm on the same line is reached.
-- ``xrt_stack.sv:369``, a fill landing for a block that is no longer live,
-  because its ray popped below the block while the read was in flight.
-  It is reachable, but no test produced it.
+- ``xrt_stack.sv:369``, a fill landing for a block that is not live, because
+  its ray popped below the block while the read was in flight. It is
+  reachable, but no test reaches it.
 - ``xrt_stack.sv:800`` and ``xrt_stack_slots.sv:153``, a spill write whose
   block lies outside the window. The scene generator always places the
-  spill area inside the window, so no case can reach them yet.
+  spill area inside the window, so no case reaches them.
 
 Exclusions
 ~~~~~~~~~~
