@@ -96,7 +96,7 @@ It leaves out other rays (spill writes share one AWID, so their B responses only
 Decisions
 ---------
 
-The models had to fix the following rules. The specification must state them.
+The models rest on the following rules, and the specification must state each of them.
 
 Fetch:
 
@@ -133,7 +133,7 @@ Stack:
 Counterexamples
 ---------------
 
-Each case below was found by the models, either as a failure of a rule as first read or as a corner that the models reach and that a testbench reaches only by design. Each must become a directed test.
+Each case below is a failure of the models under another reading of a rule, or a corner that the models reach and that a testbench reaches only by design. Each is a case for a directed test.
 
 Fetch, error walk and same-line lookup (pipeline model, rule 3 read as "from the next cycle"):
 
@@ -228,7 +228,7 @@ Stack, spill error while a pop waits:
 Mutants
 -------
 
-Each model was run against these changes of its own rules, at the size shown (regs3, records and records4 are the xrt_fetch_pipe sizes of those names), and each run fails with the error shown. The fetch mutants were run on the models as committed.
+Each model was run against these changes of its own rules, at the size shown (regs3, records and records4 are the xrt_fetch_pipe sizes of those names), and each run fails with the error shown.
 
 ============== ======== ================================================= ============================================
 model          size     change                                            failure
