@@ -219,15 +219,15 @@ hold buffers included. The equivalence checker compares each routed netlist
 with its RTL from one reset cycle, with the RAM macros compared at their pins.
 
 The register files and RAM tiles have every signal pin on one vertical edge,
-on M4, with the macro's own supply pins 24 nm inside. The macro placer packs
-them 1 to 3 um apart, where the router fails at those pins (4,965 violations
-on xrt_raystore). A script in `syn/` therefore places them in columns from
-both core edges, pins facing the middle, with a 12 um channel in front of
-every pin edge, the pins on the M4 tracks and an M5 track 1 nm inside the pin
-edge, and keeps M5 off a strip along each register file's pin edge. The
-global route beside the RAM columns of xrt_fetch cannot take its 4,566 ports,
-so they sit on the top and bottom edges between the columns of a fixed
-340 um die, with a 20 um channel.
+on M4, with the macro's own supply pins 24 nm inside. Placed by the macro
+placer they sit 1 to 3 um apart, and the router fails at those pins (4,965
+violations on xrt_raystore). A script in `syn/` therefore places them in
+columns from both core edges, pins facing the middle, with a 12 um channel
+in front of every pin edge, the pins on the M4 tracks and an M5 track 1 nm
+inside the pin edge, and keeps M5 off a strip along each register file's pin
+edge. The global route beside the RAM columns of xrt_fetch cannot take its
+4,566 ports, so they sit on the top and bottom edges between the columns of
+a fixed 340 um die, with a 20 um channel.
 
 The port clock takes one latency for both corners, so port paths into the
 RAM macros read about 150 ps short of hold at WC and are padded with hold
