@@ -512,9 +512,9 @@ Stack limit
 A ray's stack holds 256 entries, the first 16 of them on chip. The pushes of
 a node are made in their order, farthest child first, and those that would
 take the stack past 256 entries are dropped. A ray that drops a push is
-marked as overflowed, and the mark stays until the ray ends. Nothing else
-about the walk changes: the nearest child is still taken, candidates still go
-out, and visits count toward VISIT_LIMIT as before.
+marked as overflowed, and the mark stays until the ray ends. A marked ray
+walks exactly as an unmarked one: it takes the nearest child, sends its
+candidates and counts its visits toward VISIT_LIMIT.
 
 A marked ray that would end with HIT or MISS ends with STACK_OVERFLOW
 instead, with no hit fields. This applies wherever HIT or MISS would be
