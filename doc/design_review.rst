@@ -35,8 +35,8 @@ row covered by a one-off run says so.
        slot, 5 to 7 cycles against a target of 4.
      - medium
      - The exit is decided in traversal control's second stage from depth,
-       boundary and a continuation register, and an empty express FIFO is
-       bypassed.
+       boundary and a continuation register, and an express ray with none
+       ahead of it is picked in the next cycle.
      - top-level case ``latency`` (exit at most 4 cycles, measured 3); loaded maximum reported by ``make bench``
    * - A ray enters a BLAS at depth 8, the BLAS spills the TLAS block, and the
        exit needs a 400-cycle fill.
@@ -98,7 +98,8 @@ row covered by a one-off run says so.
    * - The starvation slot, other express entries and replay steals add
        cycles to the instance and exit paths under load.
      - high
-     - Express bypass, replay priority for instance waiters and transform
+     - Express rays picked ahead of the age order in the order they were
+       made ready, replay priority for instance waiters and transform
        results first. The latency targets are pipeline latencies, and the
        loaded maximum is reported.
      - ``make bench`` reports the loaded maxima of both latencies
