@@ -572,6 +572,8 @@ static void add_event(xrt_walk_t *w, int code, uint32_t info)
 
 static void finish(xrt_walk_t *w, int status, uint32_t info)
 {
+  if (w->overflowed && (status == XRT_HIT || status == XRT_MISS))
+    status = XRT_STACK_OVERFLOW;
   memset(&w->final, 0, sizeof w->final);
   w->final.kind = 0;
   w->final.tag = w->ray.tag;
@@ -748,12 +750,15 @@ static void do_node(xrt_walk_t *w)
     pop(w);
     return;
   }
-  if (effective_depth(w) + num_kept - 1 > w->env->stack_limit) {
-    finish(w, XRT_STACK_OVERFLOW, 0);
-    return;
+  /* farthest first, so a full stack keeps the farthest children */
+  for (int j = num_kept - 1; j >= 1; j--) {
+    if (effective_depth(w) < w->env->stack_limit) {
+      w->stack[w->depth++] = kept[j];
+    } else {
+      w->overflowed = 1;
+      w->dropped_pushes++;
+    }
   }
-  for (int j = num_kept - 1; j >= 1; j--)
-    w->stack[w->depth++] = kept[j];
   if (effective_depth(w) > w->max_depth)
     w->max_depth = effective_depth(w);
   take(w, kept[0], ROLE_OTHER);
@@ -1052,4 +1057,12 @@ const char *xrt_status_name(int code)
       "BAD_FLAGS", "MASK_ZERO", "VISIT_LIMIT", "WINDOW", "NESTED_INSTANCE", "AXI_READ",
       "AXI_WRITE", "STACK_OVERFLOW", "BAD_MATRIX", "BAD_RESUME"};
   return (code >= 0 && code < 16) ? names[code] : "?";
+}
+
+int xrt_status_code(const char *name)
+{
+  for (int code = 0; code < 16; code++)
+    if (!strcmp(name, xrt_status_name(code)))
+      return code;
+  return -1;
 }

@@ -160,6 +160,7 @@ typedef struct {
   int cont_valid;
   uint32_t cont;
   uint32_t visits;
+  int overflowed;  /* a push was dropped at the stack limit */
 
   int has_hit;
   xrt_hit_t hit;
@@ -196,6 +197,7 @@ typedef struct {
   uint32_t revisits;            /* node line taken twice within one TLAS or BLAS segment */
   uint32_t inst_flag_tests[5];  /* triangle tests under each instance flag, [4] both force flags */
   uint32_t masked_instances;
+  uint32_t dropped_pushes;
   uint32_t seg_lines[256];
   int seg_count;
 
@@ -244,6 +246,7 @@ int xrt_walk_ray(xrt_walk_t *w, const xrt_env_t *env, const xrt_ray_t *ray, uint
                  xrt_resp_t *cands, int max_cands, xrt_resp_t *final);
 
 const char *xrt_status_name(int code);
+int         xrt_status_code(const char *name);  /* -1 for an unknown name */
 
 #ifdef __cplusplus
 }

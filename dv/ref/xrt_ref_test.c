@@ -171,6 +171,15 @@ static void expect_counts(const xrt_cfg_t *cfg, const char *name, const long *co
       CHECK(counts[code] >= minimum, "%s: %ld rays with %s, at least %.0f expected", name,
             counts[code], xrt_status_name(code), minimum);
   }
+  const char *only = xrt_cfg_str(cfg, "expect_status", NULL);
+  if (!only)
+    return;
+  int wanted = xrt_status_code(only);
+  CHECK(wanted >= 0, "%s: unknown status %s", name, only);
+  for (int code = 0; code < 16; code++)
+    if (code != wanted && counts[code])
+      CHECK(0, "%s: %ld rays with %s, every ray expected to end with %s", name, counts[code],
+            xrt_status_name(code), only);
 }
 
 static void run_case(const char *path)

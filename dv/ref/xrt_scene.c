@@ -703,6 +703,177 @@ static void build_chain(builder_t *b, xrt_scene_t *scene)
   free(refs);
 }
 
+/* LOOP AND DEEP CHAINS */
+
+/* Both run along +z like the chain, with child s spanning z from s to 50,
+   so slot 0 is the nearest child and slot 3 the farthest. */
+static void write_slot(uint8_t *node, int slot, uint32_t ref, float x_hi)
+{
+  float lo[3] = {-4.0f, -4.0f, (float)slot}, hi[3] = {x_hi, 4.0f, 50.0f};
+  for (int a = 0; a < 3; a++) {
+    wrf(&node[16 * a + 4 * slot], lo[a]);
+    wrf(&node[48 + 16 * a + 4 * slot], hi[a]);
+  }
+  wr32(&node[96 + 4 * slot], ref);
+}
+
+static void write_empty_slot(uint8_t *node, int slot)
+{
+  for (int a = 0; a < 3; a++) {
+    wrf(&node[16 * a + 4 * slot], INFINITY);
+    wrf(&node[48 + 16 * a + 4 * slot], -INFINITY);
+  }
+  wr32(&node[96 + 4 * slot], 0);
+}
+
+static uint32_t empty_node(builder_t *b)
+{
+  uint32_t line = alloc_lines(b, 1);
+  for (int s = 0; s < 4; s++)
+    write_empty_slot(line_ptr(b, line), s);
+  return line;
+}
+
+static void chain_bounds(xrt_scene_t *scene)
+{
+  for (int a = 0; a < 3; a++) {
+    scene->bounds_lo[a] = a < 2 ? -4.0f : 0.0f;
+    scene->bounds_hi[a] = a < 2 ? 4.0f : 50.0f;
+  }
+}
+
+/* A loop of loop_length nodes after loop_lead nodes that only lead into it.
+   Each loop node's nearest child is the next loop node, and the last one
+   points back at the first, an ancestor. A trip around the loop pushes
+   loop_pushes entries (at most three a node), spread over the loop nodes. */
+static void build_loop(builder_t *b, xrt_scene_t *scene)
+{
+  int lead = (int)xrt_cfg_num(b->cfg, "loop_lead", 0);
+  int length = (int)xrt_cfg_num(b->cfg, "loop_length", 2);
+  int pushes = (int)xrt_cfg_num(b->cfg, "loop_pushes", 1);
+  if (length < 1)
+    length = 1;
+  if (pushes > 3 * length)
+    pushes = 3 * length;
+
+  uint32_t empty = empty_node(b);
+  int count = lead + length;
+  uint32_t *nodes = malloc(count * sizeof *nodes);
+  for (int i = 0; i < count; i++) {
+    nodes[i] = alloc_lines(b, 1);
+    note_node(b, nodes[i], i);
+  }
+  for (int i = 0; i < count; i++) {
+    uint8_t *node = line_ptr(b, nodes[i]);
+    uint32_t next = i + 1 < count ? nodes[i + 1] : nodes[lead];
+    int own = 0;
+    if (i >= lead) {
+      int k = i - lead;
+      own = pushes * (k + 1) / length - pushes * k / length;
+    }
+    write_slot(node, 0, next, 4.0f);
+    for (int s = 1; s < 4; s++) {
+      if (s <= own)
+        write_slot(node, s, empty, 4.0f);
+      else
+        write_empty_slot(node, s);
+    }
+    fill_random(b, &node[112], 16);
+  }
+  scene->tlas_root = nodes[0];
+  chain_bounds(scene);
+  free(nodes);
+}
+
+/* Two triangles across the chain: a non-opaque one at z = 30 and an opaque
+   one at z = 40. */
+static uint32_t deep_leaf(builder_t *b)
+{
+  uint32_t line = alloc_lines(b, 1);
+  for (int i = 0; i < 2; i++) {
+    float z = i ? 40.0f : 30.0f;
+    float v[3][3] = {{-20.0f, -20.0f, z}, {20.0f, -20.0f, z}, {0.0f, 20.0f, z}};
+    item_t item;
+    tri_item(&item, v, 0xD0000 + i, i ? 1 : 0);
+    write_tri(b, line_ptr(b, line) + 64 * i, &item);
+  }
+  b->scene->num_triangles += 2;
+  return (1u << 30) | (1u << 28) | line;
+}
+
+/* A chain of deep_length nodes without any loop. Each node's nearest child
+   is the next node, and slots 1 to deep_pushes are pushed. The first
+   deep_wide of them span the chain's whole width and the rest only x <= 0,
+   so rays that meet x <= 0 push deep_pushes entries a node and the others
+   deep_wide. The pushed children are empty nodes, except on the deep_proc
+   nodes from deep_proc_first on, where they are procedural leaves numbered
+   0x100 x node + slot, so the candidates show which pushes were kept. The
+   last node's nearest child is the end: a triangle leaf, or with
+   deep_instance set an instance whose BLAS root enters the same leaf and
+   pushes three procedural leaves. */
+static void build_deep(builder_t *b, xrt_scene_t *scene)
+{
+  int length = (int)xrt_cfg_num(b->cfg, "deep_length", 100);
+  int proc_first = (int)xrt_cfg_num(b->cfg, "deep_proc_first", 0);
+  int proc_count = (int)xrt_cfg_num(b->cfg, "deep_proc", 0);
+  int instance = (int)xrt_cfg_num(b->cfg, "deep_instance", 0);
+  int pushes = (int)xrt_cfg_num(b->cfg, "deep_pushes", 3);
+  int wide = (int)xrt_cfg_num(b->cfg, "deep_wide", 1);
+  if (length < 1)
+    length = 1;
+
+  uint32_t empty = empty_node(b);
+  uint32_t leaf = deep_leaf(b);
+  uint32_t end = leaf;
+  if (instance) {
+    uint32_t blas_root = alloc_lines(b, 1);
+    note_node(b, blas_root, length);
+    uint8_t *node = line_ptr(b, blas_root);
+    write_slot(node, 0, leaf, 4.0f);
+    for (int s = 1; s < 4; s++)
+      write_slot(node, s, (2u << 30) | (0xB00u + s), 4.0f);
+    fill_random(b, &node[112], 16);
+
+    uint32_t record_line = alloc_lines(b, 1);
+    uint8_t *record = line_ptr(b, record_line);
+    float identity[12] = {1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0};
+    for (int k = 0; k < 12; k++)
+      wrf(&record[4 * k], identity[k]);
+    wr32(&record[48], blas_root);
+    record[52] = 0xFF;
+    record[53] = 0;
+    fill_random(b, &record[54], 2);
+    record[56] = 0x5A;
+    record[57] = 0x11;
+    record[58] = 0x03;
+    fill_random(b, &record[59], 5);
+    fill_random(b, &record[64], 64);
+    end = (3u << 30) | (record_line * 2);
+    scene->num_instances = 1;
+  }
+
+  uint32_t *nodes = malloc(length * sizeof *nodes);
+  for (int i = 0; i < length; i++) {
+    nodes[i] = alloc_lines(b, 1);
+    note_node(b, nodes[i], i);
+  }
+  for (int i = 0; i < length; i++) {
+    uint8_t *node = line_ptr(b, nodes[i]);
+    int proc = i >= proc_first && i < proc_first + proc_count;
+    write_slot(node, 0, i + 1 < length ? nodes[i + 1] : end, 4.0f);
+    for (int s = 1; s < 4; s++) {
+      if (s > pushes)
+        write_empty_slot(node, s);
+      else
+        write_slot(node, s, proc ? (2u << 30) | (0x100u * i + s) : empty, s <= wide ? 4.0f : 0.0f);
+    }
+    fill_random(b, &node[112], 16);
+  }
+  scene->tlas_root = nodes[0];
+  chain_bounds(scene);
+  free(nodes);
+}
+
 /* SCENE */
 
 int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
@@ -731,6 +902,11 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
 
   if (!strcmp(kind, "chain")) {
     build_chain(&b, scene);
+  } else if (!strcmp(kind, "loop")) {
+    build_loop(&b, scene);
+    scene->corrupt = 1;
+  } else if (!strcmp(kind, "deep")) {
+    build_deep(&b, scene);
   } else if (!strcmp(kind, "blas")) {
     blas_t blas = build_blas(&b, blas_kind, 0);
     scene->tlas_root = blas.root;
@@ -995,6 +1171,8 @@ void xrt_scene_env(xrt_env_t *env, xrt_scene_t *scene, const xrt_cfg_t *cfg)
   env->stack_limit = XRT_STACK_RING;
 #else
   env->stack_limit = (int)xrt_cfg_num(cfg, "stack_limit", XRT_STACK_SPEC);
+  if (env->stack_limit > XRT_MAX_STACK)
+    env->stack_limit = XRT_MAX_STACK;
 #endif
   env->reread_is_visit = (int)xrt_cfg_num(cfg, "reread_is_visit", 0);
   env->shader_cmd = (int)xrt_cfg_num(cfg, "shader_cmd", -1);
@@ -1080,6 +1258,7 @@ void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t
   double mask_random = xrt_cfg_num(cfg, "ray_mask_random", 0.2);
   double tmax_finite = xrt_cfg_num(cfg, "tmax_finite", 0.3);
   double procedural_root = xrt_cfg_num(cfg, "procedural_root", 0);
+  double first_hit = xrt_cfg_num(cfg, "chain_first_hit", 0);
   set->rays = calloc(count, sizeof *set->rays);
   set->count = count;
 
@@ -1137,6 +1316,8 @@ void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t
       ray->tmin = 0.0f;
       ray->mask = 0xFF;
       ray->flags = (uint16_t)xrt_cfg_num(cfg, "chain_flags", 0);
+      if (first_hit > 0 && chance(&rng, first_hit))
+        ray->flags |= XRT_RF_TERMINATE_ON_FIRST_HIT;
     } else if (!strcmp(kind, "planes")) {
       /* origins on integer slab planes, zero direction components of both signs */
       int size = (int)xrt_cfg_num(cfg, "grid", 6);

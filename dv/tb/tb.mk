@@ -8,7 +8,9 @@ TOP_TESTS += test-top
 TB_CASES ?= blas_opaque blas_random zero_dir_planes ancestor_loop bad_rays window_fault \
             axi_read_error axi_error_any watertight resume_evicted tlas_opaque tlas_random nested_instance \
             reset_traffic malformed_mix deep_stack latency spill_write_error spill_write_late stack_fill_error \
-            chain_write_end chain_write_log chain_fill_end chain_fill_log chain_fill_drop
+            chain_write_end chain_write_log chain_fill_end chain_fill_log chain_fill_drop \
+            loop_push1_limit1000 loop_push1_limit4096 loop_push3_limit1000 loop_push3_limit4096 \
+            deep_overflow deep_overflow_blas
 TB_TARGET_CASES ?= bench bench_malformed
 TB_BENCH ?= bench_blas bench bench_malformed
 
@@ -39,7 +41,11 @@ $(TB_BUILD)/libxrtdpi.a: $(TB_REF_SRC) dv/ref/xrt_ref.h dv/ref/xrt_scene.h dv/tb
 	  -c dv/tb/xrt_tb_dpi.c -o $(TB_BUILD)/xrt_tb_dpi.o
 	ar rcs $@ $(TB_BUILD)/xrt_ref.o $(TB_BUILD)/xrt_scene.o $(TB_BUILD)/xrt_tb_dpi.o
 
+# The binary is removed first because Verilator skips an identical run and
+# its own makefile does not see the DPI library, so a model change would
+# otherwise never be linked in.
 $(TB_BUILD)/obj/Vtb_top: $(TB_BUILD)/libxrtdpi.a $(TB_SV) $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
+	rm -f $@
 	$(VERILATOR) $(TB_VFLAGS) -f $(TB_RTL_F) -f $(TB_MACROS_F) $(TB_SV) \
 	  -LDFLAGS "$(abspath $(TB_BUILD)/libxrtdpi.a) -lm"
 
@@ -59,7 +65,7 @@ ref-test: $(TB_BUILD)/xrt_ref_test
 # CASE RUNS
 # The cases run side by side, longest first, and are reported in list order.
 TB_LONG_CASES := deep_stack bench stack_fill_error bench_malformed blas_opaque spill_write_late spill_write_error \
-                 resume_evicted
+                 resume_evicted loop_push1_limit4096 loop_push3_limit4096
 TB_RUN_ORDER = $(filter $(TB_CASES) $(TB_TARGET_CASES),$(TB_LONG_CASES)) \
                $(filter-out $(TB_LONG_CASES),$(TB_CASES) $(TB_TARGET_CASES))
 TB_STATUS = $(addprefix $(TB_BUILD)/,$(addsuffix .status,$(TB_RUN_ORDER)))

@@ -35,10 +35,12 @@ module tb_cover
     EV_FILL_ERROR_LOG        = 15,
     EV_BAD_MATRIX            = 16,
     EV_WRITE_ERROR_AFTER_END = 17,
-    EV_FILL_ERROR_AFTER_END  = 18
+    EV_FILL_ERROR_AFTER_END  = 18,
+    EV_DROP_VISIT_LIMIT      = 19,
+    EV_DROP_STACK_OVERFLOW   = 20
   } event_e;
 
-  localparam int EVENTS = 19;
+  localparam int EVENTS = 21;
 
   covergroup cg_model with function sample (int event_index);
     cp_event: coverpoint event_index {
@@ -61,6 +63,8 @@ module tb_cover
       bins bad_matrix = {EV_BAD_MATRIX};
       bins write_error_after_end = {EV_WRITE_ERROR_AFTER_END};
       bins fill_error_after_end = {EV_FILL_ERROR_AFTER_END};
+      bins drop_visit_limit = {EV_DROP_VISIT_LIMIT};
+      bins drop_stack_overflow = {EV_DROP_STACK_OVERFLOW};
     }
   endgroup
 

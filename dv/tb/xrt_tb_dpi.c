@@ -48,7 +48,9 @@ enum {
   COVER_FILL_ERROR_LOG,
   COVER_BAD_MATRIX,
   COVER_WRITE_ERROR_AFTER_END,
-  COVER_FILL_ERROR_AFTER_END
+  COVER_FILL_ERROR_AFTER_END,
+  COVER_DROP_VISIT_LIMIT,
+  COVER_DROP_STACK_OVERFLOW
 };
 
 /* Stack errors delivered to a slot whose ray has not yet given its final response */
@@ -86,6 +88,7 @@ static long after_end[2];          /* logged because the ray had given its final
 static long long gap_max;          /* error to final response, for errors logged in flight */
 static uint32_t cover_pending;
 static int last_seq[256];
+static int only_status;  /* every ray of the case file must end with it, or -1 */
 static long errors_reported;
 
 /* Triangle candidates resumed, waiting to see their line read again */
@@ -136,6 +139,12 @@ int tb_init(const char *path)
   xrt_rays_build(&rays, &scene, &cfg);
   xrt_scene_env(&env, &scene, &cfg);
   seed = (uint32_t)xrt_cfg_num(&cfg, "seed", 1);
+  only_status = -1;
+  const char *only = xrt_cfg_str(&cfg, "expect_status", NULL);
+  if (only && (only_status = xrt_status_code(only)) < 0) {
+    fprintf(stdout, "ERROR: unknown status %s in expect_status\n", only);
+    return -1;
+  }
   num_rays = rays.count;
   if (num_rays + MAX_SPECIAL > 65536) {
     fprintf(stdout, "ERROR: too many rays for 16-bit tags\n");
@@ -274,6 +283,10 @@ int tb_ray_accepted(int index)
       e->cover |= 1u << (COVER_INST_FORCE_OPAQUE + f);
   if (walk.masked_instances)
     e->cover |= 1u << COVER_INST_MASKED_OUT;
+  if (walk.dropped_pushes && e->final.status == XRT_VISIT_LIMIT)
+    e->cover |= 1u << COVER_DROP_VISIT_LIMIT;
+  if (walk.dropped_pushes && e->final.status == XRT_STACK_OVERFLOW)
+    e->cover |= 1u << COVER_DROP_STACK_OVERFLOW;
   for (int i = 0; i < walk.num_events; i++)
     if (walk.events[i].code == XRT_BAD_MATRIX)
       e->cover |= 1u << COVER_BAD_MATRIX;
@@ -492,6 +505,9 @@ int tb_check_resp(int kind, int tag, int slot, int seq, int status, int hit, uns
     }
   }
   cover_pending |= e->cover;
+  if (only_status >= 0 && tag < num_rays && status != only_status)
+    note("tag %d: status %s, every ray of the case must end with %s", tag, xrt_status_name(status),
+         xrt_status_name(only_status));
   if (e->next != e->num_cands)
     note("tag %d: final response after %d of %d candidates", tag, e->next, e->num_cands);
   if (status != want->status)
