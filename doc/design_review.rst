@@ -213,3 +213,18 @@ that covers it now. A row whose test has not landed says so.
      - return proofs (every task checks the two-cycle wait, ``progress``
        admits retired rays); return unit test, stale resume under a stream
        of error responses
+   * - A node whose entered children point back at an ancestor pushes on
+       every trip, so at the default visit limit of 4,096 a loop that pushes
+       three entries a trip overflows 256 entries after about 172 visits and
+       ends with STACK_OVERFLOW, where the requirements ask for the visit
+       limit.
+     - medium
+     - A node's pushes are made farthest child first, and those that would
+       take the stack past 256 entries are dropped and mark the ray. The
+       walk goes on unchanged, and a marked ray that would end with HIT or
+       MISS ends with STACK_OVERFLOW instead. Every other ending, the visit
+       limit included, keeps its code.
+     - top-level cases ``loop_push1_limit1000``, ``loop_push1_limit4096``,
+       ``loop_push3_limit1000``, ``loop_push3_limit4096`` (every ray ends
+       with VISIT_LIMIT), ``deep_overflow``, ``deep_overflow_blas`` and
+       ``ancestor_loop``

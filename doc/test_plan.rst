@@ -19,37 +19,45 @@ count of zero, unless the known-issues list names it.
 Cases
 -----
 
-==================  =========================================================
-Case                Content
-==================  =========================================================
-blas_opaque         opaque BLAS, every result also checked by brute force
-blas_random         random BLAS with non-opaque and procedural candidates
-zero_dir_planes     origins on slab planes, direction components of +0 and -0
-ancestor_loop       child references back to the root, visit limit 150
-bad_rays            every kind of malformed ray, ray masks of zero
-window_fault        references past the window limit
-axi_read_error      read errors on shallow node lines with many waiters
-axi_error_any       read errors on random node, leaf and record lines
-watertight          rays through shared edges and vertices of a closed mesh
-resume_evicted      candidates resumed after 1,500 to 3,000 cycles
-tlas_opaque         instances with every transform kind and bad matrices
-tlas_random         instances with masks, flags and stale resume commands
-nested_instance     instance references below an instance
-reset_traffic       two resets in mid-traffic under backpressure
-malformed_mix       10% malformed rays among good ones
-deep_stack          stacks past the on-chip ring, with a read error
-latency             a few rays at a time, latency of BLAS entry and exit
-spill_write_error   spill write errors beside node read errors of other rays
-spill_write_late    spill write errors with late write responses, some after the final response
-stack_fill_error    error responses on stack fill reads
-chain_write_end     every spill write fails while its ray still needs the block
-chain_write_log     every spill write fails after its ray ended at a candidate
-chain_fill_end      every fill fails while its ray still needs the block
-chain_fill_log      every fill fails after its ray ended at a candidate
-chain_fill_drop     every fill fails after its refill was dropped
-bench               4,096 random rays against 1,024 instances
-bench_malformed     the benchmark with 10% malformed rays
-==================  =========================================================
+====================  =========================================================
+Case                  Content
+====================  =========================================================
+blas_opaque           opaque BLAS, every result also checked by brute force
+blas_random           random BLAS with non-opaque and procedural candidates
+zero_dir_planes       origins on slab planes, direction components of +0 and -0
+ancestor_loop         child references back to the root, visit limit 150
+bad_rays              every kind of malformed ray, ray masks of zero
+window_fault          references past the window limit
+axi_read_error        read errors on shallow node lines with many waiters
+axi_error_any         read errors on random node, leaf and record lines
+watertight            rays through shared edges and vertices of a closed mesh
+resume_evicted        candidates resumed after 1,500 to 3,000 cycles
+tlas_opaque           instances with every transform kind and bad matrices
+tlas_random           instances with masks, flags and stale resume commands
+nested_instance       instance references below an instance
+reset_traffic         two resets in mid-traffic under backpressure
+malformed_mix         10% malformed rays among good ones
+deep_stack            stacks past the on-chip ring, with a read error
+latency               a few rays at a time, latency of BLAS entry and exit
+spill_write_error     spill write errors beside node read errors of other rays
+spill_write_late      spill write errors with late write responses, some after the final response
+stack_fill_error      error responses on stack fill reads
+chain_write_end       every spill write fails while its ray still needs the block
+chain_write_log       every spill write fails after its ray ended at a candidate
+chain_fill_end        every fill fails while its ray still needs the block
+chain_fill_log        every fill fails after its ray ended at a candidate
+chain_fill_drop       every fill fails after its refill was dropped
+loop_push1_limit1000  loop back to an ancestor pushing one entry a trip, visit
+                      limit 1,000
+loop_push1_limit4096  the same at the default visit limit of 4,096
+loop_push3_limit1000  loop back to an ancestor pushing three entries a trip,
+                      visit limit 1,000
+loop_push3_limit4096  the same at the default visit limit of 4,096
+deep_overflow         chain of 100 nodes without a loop, stacks past 256 entries
+deep_overflow_blas    deep chain into an instance, BLAS stack base at 256
+bench                 4,096 random rays against 1,024 instances
+bench_malformed       the benchmark with 10% malformed rays
+====================  =========================================================
 
 The reference model has no timing. Where the specification lets timing
 decide the outcome, the testbench accepts each outcome that the
@@ -97,6 +105,30 @@ issues the transfer, or that waits for it before its final response, ends
 the case with a count below its minimum instead of a hang. Every chain case
 requires the event of all of its 48 rays.
 
+The stack limit cases also run every ray along the chain's axis, so all
+rays of a loop case take the same walk:
+
+- In the loop cases two lead nodes are followed by a loop of two nodes, the
+  second of which points back at the first. A trip of two visits pushes one
+  entry (loop_push1_*) or three (loop_push3_*), so the stack reaches 256
+  entries after about 514 or 172 visits. Every ray must end with
+  VISIT_LIMIT, which the key ``expect_status`` checks for each ray at the
+  port and in the model.
+- deep_overflow is a chain of 100 nodes. A ray that meets x <= 0 pushes
+  three entries a node and the others push one. The first kind reaches 255
+  entries after node 84 (counted from zero), keeps only the farthest child
+  of node 85 and drops every later push. The pushed children of nodes 83 to
+  86 are procedural leaves numbered 0x100 x node + slot, so the candidates
+  show which pushes were kept. These rays must end with STACK_OVERFLOW and
+  the others with HIT. A third of the rays terminate on first hit, and the
+  shader answers at random, so the overflow code is also given at a commit
+  that terminates the ray and at an ``end`` command.
+- deep_overflow_blas is a chain of 126 nodes that ends at an instance. A ray
+  that pushes two entries a node enters the BLAS with the boundary at 251,
+  so its BLAS stack starts at 256 and the three pushes of the BLAS root are
+  dropped, although 254 entries would fit. Those rays must end with
+  STACK_OVERFLOW, the rays that push one entry a node with HIT.
+
 Targets
 -------
 
@@ -131,21 +163,25 @@ reference model reports the event for a ray whose response was checked.
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-========================================  ==============================================  =================
-Corner case                               Cover point                                     Case
-========================================  ==============================================  =================
-zero direction component, origin on a     ``cg_model.cp_event.plane_pos_zero`` (model)    zero_dir_planes
-slab plane                                ``cg_model.cp_event.plane_neg_zero`` (model)    zero_dir_planes
-                                          ``c_ray_dir_pos_zero``, ``c_ray_dir_neg_zero``  zero_dir_planes
-reference back to an ancestor, ending     ``cg_model.cp_event.ancestor_ref`` (model)      ancestor_loop
-at the visit limit                        ``cg_model.cp_event.ancestor_visit_limit``      ancestor_loop
-spill in flight while another ray's       ``c_spill_open_at_read_error``                  spill_write_error
+========================================  ==================================================  ====================
+Corner case                               Cover point                                         Case
+========================================  ==================================================  ====================
+zero direction component, origin on a     ``cg_model.cp_event.plane_pos_zero`` (model)        zero_dir_planes
+slab plane                                ``cg_model.cp_event.plane_neg_zero`` (model)        zero_dir_planes
+                                          ``c_ray_dir_pos_zero``, ``c_ray_dir_neg_zero``      zero_dir_planes
+reference back to an ancestor, ending     ``cg_model.cp_event.ancestor_ref`` (model)          ancestor_loop
+at the visit limit                        ``cg_model.cp_event.ancestor_visit_limit``          ancestor_loop
+spill in flight while another ray's       ``c_spill_open_at_read_error``                      spill_write_error
 read error arrives
-non-opaque candidate resumed after its    ``cg_model.cp_event.resume_reread_blas``        resume_evicted
-BLAS evicted the node                     ``cg_model.cp_event.resume_reread``             resume_evicted
-ray mask of zero                          ``c_ray_mask_zero``,                            bad_rays
+non-opaque candidate resumed after its    ``cg_model.cp_event.resume_reread_blas``            resume_evicted
+BLAS evicted the node                     ``cg_model.cp_event.resume_reread``                 resume_evicted
+ray mask of zero                          ``c_ray_mask_zero``,                                bad_rays
                                           ``cg_status.cp_status.mask_zero``
-========================================  ==============================================  =================
+push dropped at the stack limit, ray      ``cg_model.cp_event.drop_visit_limit`` (model)      loop_push1_limit1000
+ending at the visit limit
+push dropped at the stack limit, ray      ``cg_model.cp_event.drop_stack_overflow`` (model)   deep_overflow
+ending with STACK_OVERFLOW
+========================================  ==================================================  ====================
 
 A node line taken twice between two mode changes is a reference back to an
 ancestor, because a tree never does so. A resumed candidate counts as evicted
