@@ -113,7 +113,9 @@ rays of a loop case take the same walk:
   entry (loop_push1_*) or three (loop_push3_*), so the stack reaches 256
   entries after about 514 or 172 visits. Every ray must end with
   VISIT_LIMIT, which the key ``expect_status`` checks for each ray at the
-  port and in the model.
+  port and in the model. The lines stay cached, so a ray walks for up to
+  about 120,000 cycles without a read or a response, and these cases raise
+  the watchdog to 100,000 cycles (visit limit 1,000) and 250,000 (4,096).
 - deep_overflow is a chain of 100 nodes. A ray that meets x <= 0 pushes
   three entries a node and the others push one. The first kind reaches 255
   entries after node 84 (counted from zero), keeps only the farthest child

@@ -159,6 +159,121 @@ static void test_directed(void)
   CHECK(xrt_intake_status(&bad) == XRT_BAD_FLAGS, "skip triangles with cull");
 }
 
+/* STACK LIMIT */
+
+static void cfg_set(xrt_cfg_t *cfg, const char *key, const char *value)
+{
+  snprintf(cfg->key[cfg->count], sizeof cfg->key[0], "%s", key);
+  snprintf(cfg->value[cfg->count], sizeof cfg->value[0], "%s", value);
+  cfg->count++;
+}
+
+typedef struct {
+  xrt_cfg_t cfg;
+  xrt_scene_t scene;
+  xrt_rayset_t rays;
+  xrt_env_t env;
+} setup_t;
+
+static void setup_open(setup_t *t)
+{
+  xrt_scene_build(&t->scene, &t->cfg);
+  xrt_rays_build(&t->rays, &t->scene, &t->cfg);
+  xrt_scene_env(&t->env, &t->scene, &t->cfg);
+}
+
+static void setup_close(setup_t *t)
+{
+  free(t->rays.rays);
+  xrt_scene_free(&t->scene);
+}
+
+/* Expected walks worked out by hand from the deep chain: 100 nodes, the
+   pushed children of nodes 83 to 86 procedural. A ray that pushes three a
+   node holds 255 entries after node 84, keeps the farthest child of node 85
+   and drops the rest. */
+static void test_deep_chain(int cmd, int first_hit)
+{
+  static const uint32_t marked[] = {0xD0000, 0x5503, 0x5401, 0x5402, 0x5403, 0x5301, 0x5302, 0x5303};
+  static const uint32_t unmarked[] = {0xD0000, 0x5601, 0x5501, 0x5401, 0x5301};
+  setup_t t = {0};
+  char text[16];
+  cfg_set(&t.cfg, "seed", "7");
+  cfg_set(&t.cfg, "scene", "deep");
+  cfg_set(&t.cfg, "deep_length", "100");
+  cfg_set(&t.cfg, "deep_proc_first", "83");
+  cfg_set(&t.cfg, "deep_proc", "4");
+  cfg_set(&t.cfg, "ray_kind", "chain");
+  cfg_set(&t.cfg, "rays", "32");
+  snprintf(text, sizeof text, "%d", cmd);
+  cfg_set(&t.cfg, "shader_cmd", text);
+  snprintf(text, sizeof text, "%d", first_hit ? XRT_RF_TERMINATE_ON_FIRST_HIT : 0);
+  cfg_set(&t.cfg, "chain_flags", text);
+  setup_open(&t);
+
+  static xrt_walk_t w;
+  xrt_resp_t cands[64], final;
+  int seen[2] = {0, 0};
+  for (int i = 0; i < t.rays.count; i++) {
+    int count = xrt_walk_ray(&w, &t.env, &t.rays.rays[i], 7, cands, 64, &final);
+    int overflow = w.max_depth == 256;
+    seen[overflow]++;
+    CHECK(overflow ? w.dropped_pushes == 2 + 3 * 14 : w.dropped_pushes == 0 && w.max_depth == 100,
+          "deep chain ray %d: %u pushes dropped, depth %d", i, w.dropped_pushes, w.max_depth);
+    int expect_cands = !first_hit && cmd != XRT_CMD_END ? (overflow ? 8 : 5) : 1;
+    const uint32_t *ids = overflow ? marked : unmarked;
+    CHECK(count == expect_cands, "deep chain ray %d: %d candidates, %d expected", i, count,
+          expect_cands);
+    for (int k = 0; k < count && k < expect_cands; k++)
+      CHECK(cands[k].fields.prim_id == ids[k], "deep chain ray %d: candidate %d is %x, %x expected",
+            i, k, cands[k].fields.prim_id, ids[k]);
+    int want = overflow ? XRT_STACK_OVERFLOW : XRT_HIT;
+    CHECK(final.status == want && final.hit == !overflow,
+          "deep chain ray %d (command %d, first hit %d): %s hit %d, %s expected", i, cmd, first_hit,
+          xrt_status_name(final.status), final.hit, xrt_status_name(want));
+    if (overflow)
+      CHECK(final.fields.t == 0 && final.fields.prim_id == 0, "deep chain ray %d: hit fields kept", i);
+    if (cmd == XRT_CMD_IGNORE && !first_hit)
+      CHECK(w.visits == (overflow ? 100 + 1 + 249u : 100 + 1 + 96u), "deep chain ray %d: %u visits", i,
+            w.visits);
+  }
+  CHECK(seen[0] && seen[1], "deep chain: %d rays in range, %d overflowing", seen[0], seen[1]);
+  setup_close(&t);
+}
+
+/* Two lead nodes, then a loop of two nodes that pushes three entries a trip:
+   1,000 visits make 499 trips, which push 1,497 entries and keep 256. */
+static void test_loop(void)
+{
+  setup_t t = {0};
+  cfg_set(&t.cfg, "seed", "7");
+  cfg_set(&t.cfg, "scene", "loop");
+  cfg_set(&t.cfg, "loop_lead", "2");
+  cfg_set(&t.cfg, "loop_length", "2");
+  cfg_set(&t.cfg, "loop_pushes", "3");
+  cfg_set(&t.cfg, "ray_kind", "chain");
+  cfg_set(&t.cfg, "rays", "4");
+  cfg_set(&t.cfg, "visit_limit", "1000");
+  setup_open(&t);
+  static xrt_walk_t w;
+  xrt_resp_t cands[4], final;
+  for (int i = 0; i < t.rays.count; i++) {
+    xrt_walk_ray(&w, &t.env, &t.rays.rays[i], 7, cands, 4, &final);
+    CHECK(final.status == XRT_VISIT_LIMIT && w.visits == 1000 && w.dropped_pushes == 1497 - 256,
+          "loop ray %d: %s after %u visits, %u pushes dropped", i, xrt_status_name(final.status),
+          w.visits, w.dropped_pushes);
+  }
+  setup_close(&t);
+}
+
+static void test_stack_limit(void)
+{
+  for (int cmd = XRT_CMD_ACCEPT; cmd <= XRT_CMD_END; cmd++)
+    for (int first_hit = 0; first_hit < 2; first_hit++)
+      test_deep_chain(cmd, first_hit);
+  test_loop();
+}
+
 /* CASES */
 
 static void expect_counts(const xrt_cfg_t *cfg, const char *name, const long *counts)
@@ -222,6 +337,8 @@ int main(int argc, char **argv)
   test_directed();
   test_against_float();
   printf("arithmetic: %s\n", failures ? "FAILED" : "ok");
+  test_stack_limit();
+  printf("stack limit: %s\n", failures ? "FAILED" : "ok");
   for (int i = 1; i < argc; i++)
     run_case(argv[i]);
   printf("%s\n", failures ? "reference model self-test FAILED" : "reference model self-test passed");
