@@ -579,6 +579,41 @@ module xrt_trav
       (stack_op.depth + DEPTH_W'(stack_op.push_count)) != '0)
   else $error("pop of an empty stack");
 
+  // stack limit
+  logic [SLOTS-1:0] marked;  // overflow mark last written for each slot
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked <= '0;
+    end else if (main_wr_en) begin
+      marked[main_wr_slot[INDEX_W-1:0]] <= main_wr.overflowed;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stack_op_valid && !stack_op.start && !stack_op.enter |->
+      (32'(stack_op.depth) + 32'(stack_op.push_count)) <= CFG.stack_limit)
+  else $error("slot %0d pushed past the stack limit", stack_op.slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      main_wr_en && (t1_action == ACT_NEW) |-> !main_wr.overflowed)
+  else $error("new ray in slot %0d starts overflowed", main_wr_slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      main_wr_en && main_wr.overflowed && !main_rd.overflowed |->
+      (t1_action == ACT_BOX) && (main_wr.depth == STACK_LIMIT))
+  else $error("slot %0d marked overflowed without a drop at the limit", main_wr_slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && (done.kind == RESP_FINAL) && marked[done.slot[INDEX_W-1:0]] |->
+      (done.status != ST_HIT) && (done.status != ST_MISS))
+  else $error("overflowed slot %0d ended with status %0d", done.slot, done.status);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && (done.kind == RESP_FINAL) && (done.status == ST_STACK_OVERFLOW) |->
+      marked[done.slot[INDEX_W-1:0]])
+  else $error("slot %0d ended with STACK_OVERFLOW without a dropped push", done.slot);
+
   // arbitration
   assert property (@(posedge clk) disable iff (!rst_n) new_force && !stall |-> new_ready);
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pipe_grant));

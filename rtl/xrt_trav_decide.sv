@@ -76,6 +76,12 @@ module xrt_trav_decide
   child_ref_t [3:0] kept;
   logic [2:0] kept_count;
 
+  // box pushes against the stack limit
+  logic [1:0] push_wanted;
+  logic push_drop;  // the nearest pushes would pass the limit
+  logic [1:0] push_fit;
+  logic [DEPTH_W-1:0] push_depth;
+
   // resume
   logic proc_cand;
   logic proc_in_range;
@@ -91,6 +97,15 @@ module xrt_trav_decide
         kept_count = kept_count + 3'd1;
       end
     end
+  end
+
+  // The limit is compared against the depth alone and the sum is formed
+  // beside it, so no adder sits in front of the compare or the depth mux.
+  always_comb begin
+    push_wanted = 2'(kept_count - 3'd1);
+    push_drop = main_rd.depth > (STACK_LIMIT - DEPTH_W'(push_wanted));
+    push_fit = push_drop ? 2'(STACK_LIMIT - main_rd.depth) : push_wanted;
+    push_depth = push_drop ? STACK_LIMIT : main_rd.depth + DEPTH_W'(push_wanted);
   end
 
   always_comb begin
@@ -179,19 +194,18 @@ module xrt_trav_decide
         slot = box.slot;
         if (kept_count == '0) begin
           want_pop = 1'b1;
-        end else if ((main_rd.depth + DEPTH_W'(kept_count) - 1'b1) > STACK_LIMIT) begin
-          want_end   = 1'b1;
-          end_status = ST_STACK_OVERFLOW;
         end else begin
           want_next = 1'b1;
           target = kept[0];
-          push_count = 2'(kept_count - 3'd1);
+          // farthest first, so a drop loses the nearest of the pushes
+          push_count = push_fit;
           for (int j = 0; j < 3; j++) begin
             if (2'(j) < push_count) begin
               push_ref[j] = kept[2'(kept_count-3'd1-3'(j))];
             end
           end
-          ctx.depth = main_rd.depth + DEPTH_W'(push_count);
+          ctx.depth = push_depth;
+          ctx.overflowed = main_rd.overflowed || push_drop;
         end
       end
 
@@ -356,6 +370,11 @@ module xrt_trav_decide
     finish = want_end || (want_next && step.finish);
     finish_status = want_end ? end_status : step.status;
     continues = !finish;
+
+    // An overflowed ray gives STACK_OVERFLOW wherever it would give HIT or MISS.
+    if (ctx.overflowed && ((finish_status == ST_HIT) || (finish_status == ST_MISS))) begin
+      finish_status = ST_STACK_OVERFLOW;
+    end
 
     main_wr_en = valid;
     main_wr_slot = slot;

@@ -31,6 +31,7 @@ package xrt_trav_pkg;
     fp32_t tmin;
     fp32_t t_best;
     logic has_hit;
+    logic overflowed;  // a push was dropped at the stack limit
     tag_t tag;
     logic [INST_W-1:0] inst_id;
     logic [USER_W-1:0] user_id;

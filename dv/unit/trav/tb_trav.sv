@@ -938,33 +938,6 @@ module tb_trav;
     expect_quiet("procedural BLAS root");
   endtask
 
-  // Three pushes per node until the stack limit, with the ring spilling.
-  task automatic case_stack_overflow();
-    localparam int S = 13;
-    localparam int TAG = 'h0D0D;
-    int depth;
-    int base;
-    send_new(S, node_ref('hD00), '0, '0, F_10, TAG);
-    expect_op(start_op(S, TAG));
-    expect_hit(S, 1'b0, fresh(F_10));
-    expect_push(fetch(S, FETCH_NODE, 'hD00, MODE_TLAS, .first(1'b1)));
-    depth = 0;
-    for (int level = 1; level <= 85; level++) begin
-      base = 'h10000 + 'h10 * level;
-      send_box(S, 4, node_ref(base), node_ref(base + 1), node_ref(base + 2), node_ref(base + 3));
-      expect_op(push_op(S, depth, 3, node_ref(base + 3), node_ref(base + 2), node_ref(base + 1)));
-      expect_push(fetch(S, FETCH_NODE, base, MODE_TLAS));
-      depth += 3;
-    end
-    send_box(S, 2, node_ref('hE00), node_ref('hE01));
-    expect_op(push_op(S, 255, 1, node_ref('hE01)));
-    expect_push(fetch(S, FETCH_NODE, 'hE00, MODE_TLAS));
-
-    send_box(S, 2, node_ref('hE10), node_ref('hE11));
-    expect_done(final_done(S, TAG, ST_STACK_OVERFLOW));
-    expect_quiet("stack overflow");
-  endtask
-
   // Fetch ending, filtered TLAS root and terminate on first hit.
   task automatic case_endings();
     send_new(14, node_ref('hE00), '0, '0, F_10, 'h0E0E);
@@ -1097,6 +1070,171 @@ module tb_trav;
     end
   endtask
 
+  // STACK LIMIT
+  // A ray of 84 levels of three pushes and one of two reaches depth 254.
+  // Four children there push their two farthest and drop the third, so the
+  // ray stands at 256 and is overflowed after 87 visits.
+  task automatic overflow_ray(int slot, int tag, ray_flags_t flags, fp32_t tmin = '0);
+    int base;
+    base = slot * 'h10000 + 'hF000;
+    send_new(slot, node_ref(base), flags, tmin, F_10, tag);
+    expect_op(start_op(slot, tag));
+    expect_hit(slot, 1'b0, fresh(F_10));
+    expect_push(fetch(slot, FETCH_NODE, base, MODE_TLAS, .first(1'b1)));
+    grow(slot, 84, 0, 0);
+
+    base = slot * 'h10000 + 'hF100;
+    send_box(slot, 3, node_ref(base), node_ref(base + 1), node_ref(base + 2));
+    expect_op(push_op(slot, 252, 2, node_ref(base + 2), node_ref(base + 1)));
+    expect_push(fetch(slot, FETCH_NODE, base, MODE_TLAS));
+
+    base = slot * 'h10000 + 'hF200;
+    send_box(slot, 4, node_ref(base), node_ref(base + 1), node_ref(base + 2), node_ref(base + 3));
+    expect_op(push_op(slot, 254, 2, node_ref(base + 3), node_ref(base + 2)));
+    expect_push(fetch(slot, FETCH_NODE, base, MODE_TLAS));
+  endtask
+
+  function automatic int limit_node(int slot, int offset);
+    return slot * 'h10000 + offset;
+  endfunction
+
+  // Drops at depths 254, 255 and 256, a commit on the way, and the end of
+  // the TLAS with STACK_OVERFLOW instead of HIT. The next ray of the slot
+  // starts without the mark.
+  task automatic case_stack_limit();
+    localparam int S = 13;
+    localparam int TAG = 'h0D0D;
+    overflow_ray(S, TAG, '0);
+
+    send_box(S, 0);
+    expect_op(pop_op(S, 256));
+    expect_push(fetch(S, FETCH_NODE, limit_node(S, 'hF202), MODE_TLAS));
+
+    // one of three fits at 255
+    send_box(S, 4, node_ref(limit_node(S, 'hF300)), node_ref(limit_node(S, 'hF301)),
+             node_ref(limit_node(S, 'hF302)), node_ref(limit_node(S, 'hF303)));
+    expect_op(push_op(S, 255, 1, node_ref(limit_node(S, 'hF303))));
+    expect_push(fetch(S, FETCH_NODE, limit_node(S, 'hF300), MODE_TLAS));
+
+    // none fits at 256, and the nearest child is still taken
+    send_box(S, 4, tri_ref(1, limit_node(S, 'hF400)), node_ref(limit_node(S, 'hF401)),
+             node_ref(limit_node(S, 'hF402)), node_ref(limit_node(S, 'hF403)));
+    expect_push(fetch(S, FETCH_TRI, limit_node(S, 'hF400), MODE_TLAS, .mask(2'b01)));
+    send_tri(S, 1'b1, tri_found(F_5, F_0_5, F_0_5, 'hD7, 1'b1), 1'b0, 1'b0, 1'b0, '0);
+    expect_hit(S, 1'b1, tri_fields(F_5, F_0_5, F_0_5, 'hD7, 1'b1));
+    expect_op(pop_op(S, 256));
+    expect_push(fetch(S, FETCH_NODE, limit_node(S, 'hF303), MODE_TLAS));
+
+    send_box(S, 0);
+    expect_op(pop_op(S, 255));
+    expect_push(fetch(S, FETCH_NODE, limit_node(S, 'hF203), MODE_TLAS));
+    send_box(S, 0);
+    expect_op(pop_op(S, 254));
+    expect_push(fetch(S, FETCH_NODE, limit_node(S, 'hF101), MODE_TLAS));
+    send_box(S, 0);
+    expect_op(pop_op(S, 253));
+    expect_push(fetch(S, FETCH_NODE, limit_node(S, 'hF102), MODE_TLAS));
+    shrink(S, 0, 252, 252);
+    send_box(S, 0);
+    expect_done(final_done(S, TAG, ST_STACK_OVERFLOW));
+    expect_quiet("stack limit");
+
+    while (slot_axi_busy[S]) @(posedge clk);
+    send_new(S, node_ref('hD800), '0, '0, F_10, TAG + 1);
+    expect_op(start_op(S, TAG + 1));
+    expect_hit(S, 1'b0, fresh(F_10));
+    expect_push(fetch(S, FETCH_NODE, 'hD800, MODE_TLAS, .first(1'b1)));
+    send_box(S, 0);
+    expect_done(final_done(S, TAG + 1, ST_MISS));
+    expect_quiet("new ray after an overflow");
+  endtask
+
+  // Commits that would end an overflowed ray with HIT: a triangle under
+  // TERMINATE_ON_FIRST_HIT, a procedural accept under the same flag, and an
+  // end command.
+  task automatic case_overflow_commits();
+    localparam ray_flags_t FIRST_HIT = 16'(1 << RF_TERMINATE_ON_FIRST_HIT);
+    overflow_ray(22, 'h2222, FIRST_HIT);
+    send_box(22, 2, tri_ref(2, limit_node(22, 'hF300)), node_ref(limit_node(22, 'hF301)));
+    expect_push(fetch(22, FETCH_TRI, limit_node(22, 'hF300), MODE_TLAS, .mask(2'b11)));
+    send_tri(22, 1'b1, tri_found(F_4, F_0_5, '0, 'h22, 1'b0), 1'b1, 1'b0, 1'b0, '0);
+    expect_hit(22, 1'b1, tri_fields(F_4, F_0_5, '0, 'h22, 1'b0));
+    expect_done(final_done(22, 'h2222, ST_STACK_OVERFLOW));
+    expect_quiet("overflow at a terminating commit");
+
+    overflow_ray(23, 'h2323, FIRST_HIT, F_1);
+    send_box(23, 2, proc_ref('h23), node_ref(limit_node(23, 'hF301)));
+    expect_done(cand_done(23, 'h2323, proc_fields(F_10, 'h23)));
+    send_cmd(23, CMD_ACCEPT, F_4);
+    expect_hit(23, 1'b1, proc_fields(F_4, 'h23));
+    expect_done(final_done(23, 'h2323, ST_STACK_OVERFLOW));
+    expect_quiet("overflow at a terminating accept");
+
+    overflow_ray(24, 'h2424, '0, F_1);
+    send_box(24, 3, proc_ref('h24), node_ref(limit_node(24, 'hF301)),
+             node_ref(limit_node(24, 'hF302)));
+    expect_done(cand_done(24, 'h2424, proc_fields(F_10, 'h24)));
+    send_cmd(24, CMD_END, F_3);
+    expect_hit(24, 1'b1, proc_fields(F_3, 'h24));
+    expect_done(final_done(24, 'h2424, ST_STACK_OVERFLOW));
+    expect_quiet("overflow at an end command");
+  endtask
+
+  // Endings other than HIT and MISS keep their codes on an overflowed ray.
+  task automatic case_overflow_errors();
+    visit_limit = 87;
+    overflow_ray(25, 'h2525, '0);
+    send_box(25, 2, node_ref(limit_node(25, 'hF300)), node_ref(limit_node(25, 'hF301)));
+    expect_done(final_done(25, 'h2525, ST_VISIT_LIMIT));
+    expect_quiet("visit limit on an overflowed ray");
+    visit_limit = 4096;
+
+    overflow_ray(27, 'h2727, '0);
+    send_ferr(27, ST_WINDOW, limit_node(27, 'hF200));
+    begin
+      done_t expected;
+      expected = final_done(27, 'h2727, ST_WINDOW);
+      expected.info = 32'(limit_node(27, 'hF200));
+      expect_done(expected);
+    end
+    expect_quiet("window on an overflowed ray");
+  endtask
+
+  // A TLAS depth of 250 puts the BLAS start at 256, so no BLAS push fits. The
+  // mark outlives the BLAS exit, and the end of the TLAS gives STACK_OVERFLOW
+  // instead of MISS.
+  task automatic case_blas_at_limit();
+    localparam int S = 26;
+    localparam int TAG = 'h2626;
+    localparam int USER = 'h626;
+    int base;
+    base = limit_node(S, 'hF000);
+    send_new(S, node_ref(base), '0, '0, F_10, TAG);
+    expect_op(start_op(S, TAG));
+    expect_hit(S, 1'b0, fresh(F_10));
+    expect_push(fetch(S, FETCH_NODE, base, MODE_TLAS, .first(1'b1)));
+    grow(S, 83, 0, 0);
+
+    base = limit_node(S, 'hF100);
+    send_box(S, 2, inst_ref('h260), node_ref(base));
+    expect_op(push_op(S, 249, 1, node_ref(base)));
+    expect_push(fetch(S, FETCH_INST, 'h130, MODE_TLAS));
+    send_xform(S, XF_ENTER, node_ref(base + 'h10), 'h260, USER);
+    expect_op(enter_op(S, 250, 1'b1));
+    expect_push(fetch(S, FETCH_NODE, base + 'h10, MODE_BLAS, .express(1'b1)));
+
+    send_box(S, 3, node_ref(base + 'h20), node_ref(base + 'h21), node_ref(base + 'h22));
+    expect_push(fetch(S, FETCH_NODE, base + 'h20, MODE_BLAS));
+    send_box(S, 0);
+    expect_op(leave_op(S, 256, 1'b0));
+    expect_push(fetch(S, FETCH_NODE, base, MODE_TLAS, .express(1'b1)));
+
+    shrink(S, 0, 249, 249);
+    send_box(S, 0);
+    expect_done(final_done(S, TAG, ST_STACK_OVERFLOW));
+    expect_quiet("BLAS at the stack limit");
+  endtask
+
   // A pop whose block is still in flight parks the ray without holding up
   // others, and the wake brings the entry.
   task automatic case_parked_pop();
@@ -1198,7 +1336,10 @@ module tb_trav;
     case_visit_limit();
     case_instances();
     case_instance_edges();
-    case_stack_overflow();
+    case_stack_limit();
+    case_overflow_commits();
+    case_overflow_errors();
+    case_blas_at_limit();
     case_endings();
     case_busy();
     case_parked_pop();
