@@ -394,6 +394,6 @@ Line                        Reason
 ==========================  ====================================================
 ``xrt_fp_rcp.sv:99``        default arm of the seed table, whose case lists all
                             64 values of the index
-``xrt_trav_decide.sv:275``  default arm of the action case, which lists all
+``xrt_trav_decide.sv:289``  default arm of the action case, which lists all
                             seven actions
 ==========================  ====================================================
