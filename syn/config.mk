@@ -28,7 +28,26 @@ export MACRO_PLACEMENT_TCL = $(XRT_SYN_DIR)/macro_place.tcl
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(XRT_BC_MATCHED_LIBS) $(ADDITIONAL_LIBS)
+export XRT_BC_KIT_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The kit's FF SIMPLE file gives XOR2, XNOR2 and HAxp5 a default timing group
+# for each input on top of the conditional ones of the SS file. Cells link to
+# the WC library, so the timer passed those groups by at BC. BC now reads
+# copies of the FF files without groups that the SS cells lack, written to the
+# flow's objects folder, and corners.tcl times hold again on the kit's own FF
+# files. Each pair is matched by cell family (AO, INVBUF, OA, SEQ, SIMPLE).
+XRT_LIBERTY_MATCH = $(XRT_SYN_DIR)/liberty_match.py
+XRT_BC_LIB_DIR = $(abspath $(or $(WORK_HOME),.))/objects/lib_bc
+XRT_LIB_FAMILY = _$(word 2,$(subst _, ,$(notdir $(1))))_
+XRT_BC_PAIRS = $(foreach lib,$(BC_NLDM_LIB_FILES),$(foreach linked,$(WC_NLDM_LIB_FILES),\
+  $(if $(findstring $(call XRT_LIB_FAMILY,$(lib)),$(notdir $(linked))),$(linked) $(lib))))
+XRT_BC_MATCHED_LIBS = $(eval XRT_BC_MATCHED_LIBS := $(shell set -e; mkdir -p $(XRT_BC_LIB_DIR); \
+  set -- $(XRT_BC_PAIRS); while [ -n "$${2:-}" ]; do \
+    copy=$(XRT_BC_LIB_DIR)/$$(basename $$2 .gz); \
+    if [ ! $$copy -nt $$2 ] || [ ! $$copy -nt $(XRT_LIBERTY_MATCH) ]; then \
+      python3 $(XRT_LIBERTY_MATCH) $$1 $$2 $$copy >&2; fi; \
+    echo $$copy; shift 2; done))$(if $(filter 0,$(.SHELLSTATUS)),,$(error BC Liberty copies were not written))$(XRT_BC_MATCHED_LIBS)
 
 # FLOORPLAN
 # The memory port has more pins than logic, so its die is sized by the pins.
