@@ -33,15 +33,57 @@ check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints \
   > $::env(REPORTS_DIR)/6_check_setup.rpt
 puts $figures "constraints checked"
 
+# Pins past their maximum slew, capacitance or fanout, at either corner
+report_check_types -max_slew -max_capacitance -max_fanout -violators \
+  > $::env(REPORTS_DIR)/6_limits.rpt
+puts $figures [format "limits slew %d capacitance %d fanout %d" [sta::max_slew_violation_count] \
+  [sta::max_capacitance_violation_count] [sta::max_fanout_violation_count]]
+
+# Hold repair names its buffers hold1, hold2 and so on, and they keep those
+# names when they are resized.
 set macros 0
 set cells 0
+set hold_buffers 0
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
   if {[$master isBlock]} {
     incr macros
   } elseif {![$master isFiller] && [$master getType] ne "CORE_WELLTAP"} {
     incr cells
+    if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+      incr hold_buffers
+    }
   }
 }
 puts $figures "instances cells $cells macros $macros"
+puts $figures "hold buffers $hold_buffers"
 close $figures
+
+# BC ON THE KIT'S OWN LIBRARIES
+# The BC corner above reads copies of the FF files without the default timing
+# groups of XOR2, XNOR2 and HAxp5, which the linked SS cells lack. The routed
+# design is timed here once more with the kit's FF files alone, so that those
+# groups count too.
+set kit_dir $::env(OBJECTS_DIR)/bc_kit
+file mkdir $kit_dir
+write_sdc $kit_dir/constraints.sdc
+set script [open $kit_dir/time.tcl w]
+puts $script [format {
+  foreach lib {%s} {
+    read_liberty $lib
+  }
+  read_db %s
+  read_sdc %s/constraints.sdc
+  set_propagated_clock [all_clocks]
+  read_spef %s
+  set figures [open %s/6_signoff.rpt a]
+  puts $figures [format "slack BC-kit setup %%.2f" [worst_slack -max]]
+  puts $figures [format "slack BC-kit hold %%.2f" [worst_slack -min]]
+  close $figures
+} $::env(XRT_BC_KIT_LIB_FILES) $::env(RESULTS_DIR)/6_final.odb $kit_dir \
+  $::env(RESULTS_DIR)/6_final.spef $::env(REPORTS_DIR)]
+close $script
+if {[catch {exec $::env(OPENROAD_EXE) -no_init -no_splash -threads $::env(NUM_CORES) -exit \
+  $kit_dir/time.tcl > $kit_dir/time.log 2>@1} message]} {
+  puts "corners: the timing on the kit's BC files failed: $message"
+}
