@@ -63,7 +63,8 @@ close $figures
 # The BC corner above reads copies of the FF files without the default timing
 # groups of XOR2, XNOR2 and HAxp5, which the linked SS cells lack. The routed
 # design is timed here once more with the kit's FF files alone, so that those
-# groups count too.
+# groups count too. The port clock keeps the latencies of both corners, as
+# written to the constraints, because it would follow the BC tree alone here.
 set kit_dir $::env(OBJECTS_DIR)/bc_kit
 file mkdir $kit_dir
 write_sdc $kit_dir/constraints.sdc
@@ -73,8 +74,8 @@ puts $script [format {
     read_liberty $lib
   }
   read_db %s
+  align_virtual_clocks -stop
   read_sdc %s/constraints.sdc
-  set_propagated_clock [all_clocks]
   read_spef %s
   set figures [open %s/6_signoff.rpt a]
   puts $figures [format "slack BC-kit setup %%.2f" [worst_slack -max]]
