@@ -82,6 +82,14 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
+# LIMITS
+# The miss-register write data of fetch runs to RAM tiles in both side
+# columns, and routed slew came out up to 16 % over the global route estimate
+# there. Repair keeps 30 % of each slew limit in hand.
+ifeq ($(DESIGN_NAME),xrt_fetch)
+export SLEW_MARGIN = 30
+endif
+
 # TIMING REPAIR
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 10
