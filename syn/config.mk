@@ -35,8 +35,9 @@ export XRT_BC_KIT_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # for each input on top of the conditional ones of the SS file. Cells link to
 # the WC library, so the timer passed those groups by at BC. BC now reads
 # copies of the FF files without groups that the SS cells lack, written to the
-# flow's objects folder, and corners.tcl times hold again on the kit's own FF
-# files. Each pair is matched by cell family (AO, INVBUF, OA, SEQ, SIMPLE).
+# flow's objects folder, and corners.tcl times the routed design again on the
+# kit's own FF files. Each pair is matched by cell family (AO, INVBUF, OA, SEQ,
+# SIMPLE).
 XRT_LIBERTY_MATCH = $(XRT_SYN_DIR)/liberty_match.py
 XRT_BC_LIB_DIR = $(abspath $(or $(WORK_HOME),.))/objects/lib_bc
 XRT_LIB_FAMILY = _$(word 2,$(subst _, ,$(notdir $(1))))_
@@ -84,8 +85,9 @@ export PLACE_DENSITY_LB_ADDON ?= 0.10
 
 # LIMITS
 # The miss-register write data of fetch runs to RAM tiles in both side
-# columns, and routed slew came out up to 16 % over the global route estimate
-# there. Repair keeps 30 % of each slew limit in hand.
+# columns. After routing its slew reached 371 ps against the 320 ps limit that
+# repair had met on the global routes, so repair keeps 30 % of each slew limit
+# in hand.
 ifeq ($(DESIGN_NAME),xrt_fetch)
 export SLEW_MARGIN = 30
 endif
