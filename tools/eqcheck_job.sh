@@ -14,14 +14,17 @@ for library in "$@"; do
 done
 
 # UNDEFINED READS
-# A read that can pass the end of an array (a FIFO whose depth is not a power
-# of two) is x in the reference, and the netlist may give any value there. The
-# read pointer wraps before the end, but the check gives no answer while it must
-# prove that bound, so such a unit lets the reference's x take any value. The
-# reference findings list every x that this covers.
-golden_x=free
-if grep -q '^warning .*can pass the end' in/ref.found 2>/dev/null; then
-  golden_x=dont_care
+# A read past the end of an array is x in the reference. Under golden_x free
+# the proof must then show that the read never happens, which it could not
+# decide, and dont_care would let the netlist give any value there. Such a read
+# is refused and no job is written.
+if [ ! -f in/ref.found ]; then
+  echo "eqcheck_job: in/ref.found is missing" >&2
+  exit 1
+fi
+if grep '^warning .*can pass the end' in/ref.found >&2; then
+  echo "eqcheck_job: $top reads past the end of an array, so the job is not written" >&2
+  exit 1
 fi
 
 cat <<JOB
@@ -32,7 +35,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$libraries]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
