@@ -31,7 +31,24 @@ module xrt_fifo #(
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
   assign count_next = count + COUNT_W'(push) - COUNT_W'(pop);
-  assign out_data = storage[read_pointer];
+
+  // READ MUX
+  // Where DEPTH is not a power of two, the read selects among exactly DEPTH
+  // entries and pointer values past the end read the last one. The pointers
+  // never take those values, but an index past the end would leave the read
+  // undefined for synthesis and the equivalence check.
+  if (DEPTH == (1 << POINTER_W)) begin : g_indexed
+    assign out_data = storage[read_pointer];
+  end else begin : g_selected
+    always_comb begin
+      out_data = storage[DEPTH-1];
+      for (int i = 0; i < DEPTH - 1; i++) begin
+        if (read_pointer == POINTER_W'(i)) begin
+          out_data = storage[i];
+        end
+      end
+    end
+  end
 
   // in_ready is a flop, low in reset and high from the first edge after it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -66,6 +83,8 @@ module xrt_fifo #(
   // synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   32'(read_pointer) < DEPTH && 32'(write_pointer) < DEPTH);
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != '0));
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n

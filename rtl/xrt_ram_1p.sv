@@ -80,7 +80,18 @@ module xrt_ram_1p #(
       end
     end
 
-    assign rdata = BITS'(row_rdata[read_row]);
+    // READ MUX
+    // The row is chosen among exactly ROWS rows, and values of read_row past
+    // the last row read the last row. read_row has no reset, and with one row
+    // its single bit would otherwise index past the end before the first read.
+    always_comb begin
+      rdata = BITS'(row_rdata[ROWS-1]);
+      for (int r = 0; r < ROWS - 1; r++) begin
+        if (read_row == ROW_W'(r)) begin
+          rdata = BITS'(row_rdata[r]);
+        end
+      end
+    end
   end
 
 `ifndef SYNTHESIS
