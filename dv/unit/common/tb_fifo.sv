@@ -10,7 +10,7 @@ module tb_fifo;
   typedef logic [95:0] wide_t;
   typedef logic [39:0] word_t;
 
-  localparam int HARNESSES = 12;
+  localparam int HARNESSES = 13;
 
   logic clk;
   logic [HARNESSES-1:0] done;
@@ -78,15 +78,26 @@ module tb_fifo;
       .failed(failed[4])
   );
   fifo_harness #(
+      .KIND("fifo"),
+      .DEPTH(17),
+      .T(item_t),
+      .SEED(16)
+  ) u_fifo_17 (
+      .clk(clk),
+      .done(done[5]),
+      .passed(passed[5]),
+      .failed(failed[5])
+  );
+  fifo_harness #(
       .KIND("fifo_ram"),
       .DEPTH(1),
       .T(word_t),
       .SEED(21)
   ) u_fifo_ram_1 (
       .clk(clk),
-      .done(done[5]),
-      .passed(passed[5]),
-      .failed(failed[5])
+      .done(done[6]),
+      .passed(passed[6]),
+      .failed(failed[6])
   );
   fifo_harness #(
       .KIND("fifo_ram"),
@@ -95,9 +106,9 @@ module tb_fifo;
       .SEED(22)
   ) u_fifo_ram_3 (
       .clk(clk),
-      .done(done[6]),
-      .passed(passed[6]),
-      .failed(failed[6])
+      .done(done[7]),
+      .passed(passed[7]),
+      .failed(failed[7])
   );
   fifo_harness #(
       .KIND("fifo_ram"),
@@ -106,9 +117,9 @@ module tb_fifo;
       .SEED(23)
   ) u_fifo_ram_16 (
       .clk(clk),
-      .done(done[7]),
-      .passed(passed[7]),
-      .failed(failed[7])
+      .done(done[8]),
+      .passed(passed[8]),
+      .failed(failed[8])
   );
   fifo_harness #(
       .KIND("fifo_ram"),
@@ -117,9 +128,9 @@ module tb_fifo;
       .SEED(24)
   ) u_fifo_ram_64 (
       .clk(clk),
-      .done(done[8]),
-      .passed(passed[8]),
-      .failed(failed[8])
+      .done(done[9]),
+      .passed(passed[9]),
+      .failed(failed[9])
   );
   fifo_harness #(
       .KIND("fifo_ram"),
@@ -128,9 +139,9 @@ module tb_fifo;
       .SEED(25)
   ) u_fifo_ram_200 (
       .clk(clk),
-      .done(done[9]),
-      .passed(passed[9]),
-      .failed(failed[9])
+      .done(done[10]),
+      .passed(passed[10]),
+      .failed(failed[10])
   );
   fifo_harness #(
       .KIND("skid"),
@@ -138,9 +149,9 @@ module tb_fifo;
       .SEED(31)
   ) u_skid_item (
       .clk(clk),
-      .done(done[10]),
-      .passed(passed[10]),
-      .failed(failed[10])
+      .done(done[11]),
+      .passed(passed[11]),
+      .failed(failed[11])
   );
   fifo_harness #(
       .KIND("skid"),
@@ -148,9 +159,9 @@ module tb_fifo;
       .SEED(32)
   ) u_skid_bit (
       .clk(clk),
-      .done(done[11]),
-      .passed(passed[11]),
-      .failed(failed[11])
+      .done(done[12]),
+      .passed(passed[12]),
+      .failed(failed[12])
   );
 
   initial begin
