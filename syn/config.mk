@@ -72,3 +72,8 @@ export POST_CTS_TCL = $(XRT_SYN_DIR)/cts_hold.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(XRT_SYN_DIR)/corners.tcl
+
+# PORT CLOCK
+# The repair after the clock tree runs in cts_hold.tcl instead, once the port
+# delays count from the tree at each corner.
+export SKIP_CTS_REPAIR_TIMING = 1

@@ -1,7 +1,5 @@
 # ASAP7 libraries count time in picoseconds.
 set clock_period 2604
-set io_max 600
-set io_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
@@ -16,15 +14,159 @@ create_clock -name clk_io -period $clock_period
 set_clock_uncertainty -setup 50 [get_clocks {clk clk_io}]
 set_clock_uncertainty -hold 20 [get_clocks {clk clk_io}]
 
-# PORT DELAYS
+# PORT BUDGETS
+# Every unit is laid out on its own, so a path between two units is timed in
+# two halves that must add up to one period. Each connection in xrt_top has
+# a boundary time, the time after the clock edge by which the driving unit
+# must have its output at the port. The receiving unit sees the signal a
+# wire allowance later. The allowance covers the route between units and the
+# few gates of the top that join them (idle, ray_accept).
+#
+#   output delay max = period - boundary
+#   input delay max  = boundary + allowance
+#
+# A connection is split in half unless it is listed below. A port that its
+# driver takes straight from a register crosses early, so the receiver gets
+# the rest of the period. The ready chain through trav and fetch, and a few
+# ports whose logic is long on one side, take an early or a late boundary.
+# A receiver with several drivers takes the latest boundary of them. The top
+# is treated as one more unit, whose inputs come from registers of the
+# system around it and whose outputs are split in half.
+#
+# For hold, the earliest change that a receiver assumes equals the earliest
+# change that its driver guarantees: the minimum input delay is 10 ps, below
+# the clock-to-output delay of any register at BC, and the minimum output
+# delay is -10 ps. The setup and hold uncertainty is charged on both sides of
+# a split path, which leaves it as extra margin.
+set wire_allowance 100
+set boundary_half [expr {($clock_period - $wire_allowance) / 2}]
+set boundary_registered 450
+set boundary_early [expr {$boundary_half - 200}]
+set boundary_late [expr {$boundary_half + 200}]
+set port_min 10
+
+# Boundary, driver, receivers. The name top stands for a port of xrt_top.
+set connections {
+  registered top.rst_n {*.rst_n}
+  registered top.ray_valid {xrt_intake.ray_valid}
+  registered top.ray {xrt_intake.ray}
+  registered top.resume_valid {xrt_return.resume_valid}
+  registered top.resume {xrt_return.resume}
+  registered top.resp_ready {xrt_return.resp_ready}
+  registered top.axi_rsp {xrt_mem_port.axi_rsp}
+  registered top.apb_req {xrt_ctrl.apb_req}
+
+  registered xrt_ctrl.regs {xrt_intake.enable xrt_fetch.window_lines xrt_mem_port.window_base
+    xrt_mem_port.window_lines xrt_mem_port.spill_base xrt_stack.window_base xrt_stack.window_lines
+    xrt_stack.spill_base xrt_trav.visit_limit}
+  registered xrt_ctrl.invalidate {xrt_fetch.invalidate}
+  registered xrt_return.err_valid {xrt_ctrl.err_valid}
+  registered xrt_return.err {xrt_ctrl.err}
+  registered xrt_trav.err_valid {xrt_ctrl.err_valid}
+  registered xrt_trav.err {xrt_ctrl.err}
+  registered xrt_stack.err_valid {xrt_ctrl.err_valid}
+  registered xrt_stack.err {xrt_ctrl.err}
+  registered xrt_intake.perf_accepted {xrt_ctrl.perf}
+  registered xrt_fetch.perf_hit {xrt_ctrl.perf}
+  registered xrt_fetch.perf_miss {xrt_ctrl.perf}
+  registered xrt_return.perf_retired {xrt_ctrl.perf}
+  registered xrt_fetch.box_valid {xrt_box.in_valid xrt_ctrl.perf}
+  registered xrt_fetch.tri_valid {xrt_tri.in_valid xrt_ctrl.perf}
+  registered xrt_fetch.xform_valid {xrt_xform.in_valid xrt_ctrl.perf}
+
+  registered xrt_intake.new_valid {xrt_trav.new_valid}
+  registered xrt_return.cmd_valid {xrt_trav.cmd_valid}
+  registered xrt_return.cmd {xrt_trav.cmd}
+  registered xrt_stack.wake_valid {xrt_trav.wake_valid}
+  registered xrt_stack.wake {xrt_trav.wake}
+  registered xrt_stack.hold {xrt_trav.stack_hold}
+  registered xrt_fetch.err_valid {xrt_trav.ferr_valid}
+  registered xrt_fetch.err {xrt_trav.ferr}
+  registered xrt_trav.stack_op_valid {xrt_stack.op_valid}
+  registered xrt_trav.stack_op {xrt_stack.op}
+  registered xrt_return.free_valid {xrt_intake.free_valid xrt_sched.free_valid}
+  registered xrt_return.free_slot {xrt_intake.free_slot xrt_sched.free_slot}
+  registered xrt_raystore.rd_data {xrt_fetch.ray_rd_data}
+  registered xrt_fetch.ar_valid {xrt_mem_port.node_ar_valid}
+  registered xrt_fetch.ar_id {xrt_mem_port.node_ar_id}
+  registered xrt_fetch.ar_line {xrt_mem_port.node_ar_line}
+  registered xrt_fetch.ar_record {xrt_mem_port.node_ar_record}
+  registered xrt_fetch.ar_half {xrt_mem_port.node_ar_half}
+
+  early xrt_trav.new_ready {xrt_intake.new_ready}
+  early xrt_trav.cmd_ready {xrt_return.cmd_ready}
+  early xrt_trav.wake_ready {xrt_stack.wake_ready}
+  early xrt_trav.ferr_ready {xrt_fetch.err_ready}
+  early xrt_intake.new_ray {xrt_trav.new_ray}
+  early xrt_fetch.box_in {xrt_box.in_data}
+  early xrt_fetch.tri_in {xrt_tri.in_data}
+  early xrt_fetch.xform_in {xrt_xform.in_data}
+  early xrt_stack.fill_ar_block {xrt_mem_port.fill_ar_block}
+  early xrt_stack.spill_block {xrt_mem_port.spill_block}
+  early xrt_mem_port.spill_b_valid {xrt_stack.spill_b_valid}
+
+  late xrt_fetch.pick_ready {xrt_sched.pick_ready}
+  late xrt_intake.slots_in_use {xrt_ctrl.slots_in_use xrt_ctrl.idle}
+  late xrt_trav.hit_wr_valid {xrt_raystore.hit_wr_valid}
+  late xrt_trav.hit_wr_slot {xrt_raystore.hit_wr_slot}
+  late xrt_trav.hit_wr {xrt_raystore.hit_wr}
+}
+
+# The unit under constraint. Synthesis returns a design object, layout its
+# name.
+set unit [current_design]
+if {[string match {*_p_design} $unit]} {
+  set unit [get_full_name $unit]
+}
+
+# Boundary of every port of this unit that is not split in half
+set input_boundary {}
+set output_boundary {}
+foreach {kind driver receivers} $connections {
+  set boundary [set boundary_$kind]
+  lassign [split $driver .] driver_unit driver_port
+  if {$unit eq "xrt_top"} {
+    if {$driver_unit eq "top"} {
+      dict set input_boundary $driver_port $boundary
+    }
+    continue
+  }
+  if {$driver_unit eq $unit} {
+    dict set output_boundary $driver_port $boundary
+  }
+  foreach receiver $receivers {
+    lassign [split $receiver .] receiver_unit receiver_port
+    if {[string match $receiver_unit $unit]
+        && (![dict exists $input_boundary $receiver_port]
+            || [dict get $input_boundary $receiver_port] < $boundary)} {
+      dict set input_boundary $receiver_port $boundary
+    }
+  }
+}
+
 # Every port but the clock has a minimum and a maximum delay. Datapath units
 # have no reset port, so every query on rst_n is quiet.
 set reset_port [get_ports -quiet rst_n]
 set clocked_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk_io -max $io_max $clocked_inputs
-set_input_delay -clock clk_io -min $io_min $clocked_inputs
-set_output_delay -clock clk_io -max $io_max [all_outputs]
-set_output_delay -clock clk_io -min $io_min [all_outputs]
+set_input_delay -clock clk_io -max [expr {$boundary_half + $wire_allowance}] $clocked_inputs
+set_input_delay -clock clk_io -min $port_min $clocked_inputs
+set_output_delay -clock clk_io -max [expr {$clock_period - $boundary_half}] [all_outputs]
+set_output_delay -clock clk_io -min [expr {-$port_min}] [all_outputs]
+
+dict for {port boundary} $input_boundary {
+  set ports [get_ports -quiet [list $port "$port\[*\]"]]
+  if {[llength $ports] == 0} {
+    error "port budget names $port, which $unit does not have"
+  }
+  set_input_delay -clock clk_io -max [expr {$boundary + $wire_allowance}] $ports
+}
+dict for {port boundary} $output_boundary {
+  set ports [get_ports -quiet [list $port "$port\[*\]"]]
+  if {[llength $ports] == 0} {
+    error "port budget names $port, which $unit does not have"
+  }
+  set_output_delay -clock clk_io -max [expr {$clock_period - $boundary}] $ports
+}
 
 # RESET
 # The reset net is unbuffered before placement, so synthesis does not time its
