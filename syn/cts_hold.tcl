@@ -1,15 +1,15 @@
 # PORT CLOCK AT EACH CORNER
 # Until now the port delays refer to the virtual clock clk_io, which takes one
 # latency for all corners: the earliest arrival at BC and the latest at WC.
-# Input hold at WC then starts some 100 ps too early and thousands of port
-# paths get hold buffers that an integrated top would not need. Once the tree
-# is built, the port delays are moved to the clock of the tree itself, counted
-# from the arrival at two of its leaves, so that every corner takes its own
-# latency. The earliest leaf stands for a neighbour that launches early or
-# captures early (input hold, output setup), the latest leaf for one that
-# launches or captures late (input setup, output hold). The flow's repair
-# after the tree is skipped in syn/config.mk and runs here instead, on the
-# new port delays.
+# Input hold at WC then starts some 100 ps too early, and thousands of port
+# paths get hold buffers that an integrated top would not need. Once the
+# tree is built, the port delays move to the clock of the tree itself and
+# count from its arrival at one of its leaves, which every corner times on
+# its own. Hold checks at inputs and outputs count from the earliest leaf,
+# setup checks from the latest. Both units of a split path then refer to the
+# same time, and the skew of the tree is charged once, at the receiving end.
+# The flow's repair after the tree is skipped in syn/config.mk and runs here
+# instead, on the new port delays.
 set early_leaf ""
 set late_leaf ""
 foreach pin [all_registers -clock_pins] {
@@ -48,7 +48,7 @@ while {[gets $source line] >= 0} {
   }
   regsub -all -- {-min |-max |-add_delay } $options {} options
   foreach kind $kinds {
-    if {($direction eq "input") == ($kind eq "min")} {
+    if {$kind eq "min"} {
       set leaf $early_leaf
     } else {
       set leaf $late_leaf

@@ -11,8 +11,9 @@ create_clock -name clk_io -period $clock_period
 # Hold takes a smaller margin than setup. Both ends of a hold check see the
 # same clock edge, so cycle jitter does not apply, and layout times the real
 # skew of the tree.
+set hold_uncertainty 20
 set_clock_uncertainty -setup 50 [get_clocks {clk clk_io}]
-set_clock_uncertainty -hold 20 [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_io}]
 
 # PORT BUDGETS
 # Every unit is laid out on its own, so a path between two units is timed in
@@ -34,16 +35,20 @@ set_clock_uncertainty -hold 20 [get_clocks {clk clk_io}]
 # system around it and whose outputs are split in half.
 #
 # For hold, the earliest change that a receiver assumes equals the earliest
-# change that its driver guarantees: the minimum input delay is 10 ps, below
-# the clock-to-output delay of any register at BC, and the minimum output
-# delay is -10 ps. The setup and hold uncertainty is charged on both sides of
-# a split path, which leaves it as extra margin.
+# change that its driver guarantees. The output hold check of the driver
+# keeps the port quiet until 10 ps plus its hold uncertainty after the edge,
+# and the receiver takes the input to change no earlier than that, 30 ps
+# after the edge. A split path is then charged the hold uncertainty once,
+# at the receiver. A register at BC takes over 30 ps from clock to output.
+# The setup uncertainty is charged on both sides, which leaves it as extra
+# margin.
 set wire_allowance 100
 set boundary_half [expr {($clock_period - $wire_allowance) / 2}]
 set boundary_registered 450
 set boundary_early [expr {$boundary_half - 200}]
 set boundary_late [expr {$boundary_half + 200}]
-set port_min 10
+set output_hold 10
+set input_hold [expr {$output_hold + $hold_uncertainty}]
 
 # Boundary, driver, receivers. The name top stands for a port of xrt_top.
 set connections {
@@ -149,9 +154,9 @@ foreach {kind driver receivers} $connections {
 set reset_port [get_ports -quiet rst_n]
 set clocked_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock clk_io -max [expr {$boundary_half + $wire_allowance}] $clocked_inputs
-set_input_delay -clock clk_io -min $port_min $clocked_inputs
+set_input_delay -clock clk_io -min $input_hold $clocked_inputs
 set_output_delay -clock clk_io -max [expr {$clock_period - $boundary_half}] [all_outputs]
-set_output_delay -clock clk_io -min [expr {-$port_min}] [all_outputs]
+set_output_delay -clock clk_io -min [expr {-$output_hold}] [all_outputs]
 
 dict for {port boundary} $input_boundary {
   set ports [get_ports -quiet [list $port "$port\[*\]"]]
