@@ -5,7 +5,7 @@ create_clock -name clk -period $clock_period [get_ports clk]
 
 # The ports are timed against a virtual clock of the same period. It stands
 # for the neighbouring logic, whose registers sit on the same clock tree, so
-# layout gives it the latency of this tree.
+# layout gives it the latency of this tree until the tree is built.
 create_clock -name clk_io -period $clock_period
 
 # Hold takes a smaller margin than setup. Both ends of a hold check see the
@@ -44,7 +44,7 @@ set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_io}]
 # margin.
 set wire_allowance 100
 set boundary_half [expr {($clock_period - $wire_allowance) / 2}]
-set boundary_registered 450
+set boundary_registered 450 ;# clock to output and the route to the port
 set boundary_early [expr {$boundary_half - 200}]
 set boundary_late [expr {$boundary_half + 200}]
 set output_hold 10
