@@ -1,9 +1,10 @@
 # PORT CLOCK AT EACH CORNER
-# Until now the port delays refer to the virtual clock clk_io, which takes one
-# latency for all corners: the earliest arrival at BC and the latest at WC.
-# Input hold at WC then starts some 100 ps too early, and thousands of port
-# paths get hold buffers that an integrated top would not need. Once the
-# tree is built, the port delays move to the clock of the tree itself and
+# Up to the clock tree the port delays refer to the virtual clock clk_io,
+# which takes one latency for all corners: the earliest arrival at BC and the
+# latest at WC. Input hold at WC would then start some 100 ps too early, and
+# thousands of port paths would get hold buffers that an integrated top does
+# not need. Once the tree is built, the port delays move to the clock of the
+# tree itself and
 # count from its arrival at one of its leaves, which every corner times on
 # its own. Hold checks at inputs and outputs count from the earliest leaf,
 # setup checks from the latest. Both units of a split path then refer to the

@@ -149,8 +149,8 @@ foreach {kind driver receivers} $connections {
   }
 }
 
-# Every port but the clock has a minimum and a maximum delay. Datapath units
-# have no reset port, so every query on rst_n is quiet.
+# Every port but the clock has a minimum and a maximum delay. A unit without
+# a reset port leaves the queries on rst_n empty.
 set reset_port [get_ports -quiet rst_n]
 set clocked_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock clk_io -max [expr {$boundary_half + $wire_allowance}] $clocked_inputs
