@@ -93,6 +93,12 @@ export SLEW_MARGIN = 30
 endif
 
 # TIMING REPAIR
+# The ray store's port paths into its RAM tiles lose a few ps of hold at BC
+# between the last repair and the detailed route, so they are repaired with
+# more in hand.
+ifeq ($(DESIGN_NAME),xrt_raystore)
+export HOLD_SLACK_MARGIN = 25
+endif
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 10
 
