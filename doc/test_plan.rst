@@ -342,9 +342,9 @@ which passed.
 =============  ====================  ====
 Measure        Reached               Goal
 =============  ====================  ====
-line points    97.2% (697 of 717)    90%
-branch points  99.2% (917 of 924)    90%
-cover points   52 of 52              all
+line points    97.2% (703 of 723)    90%
+branch points  99.3% (933 of 940)    90%
+cover points   54 of 54              all
 =============  ====================  ====
 
 Every file of ``rtl/`` reaches 100% of both kinds except the following.
