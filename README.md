@@ -84,10 +84,10 @@ specification, section Stack limit).
 None of the known issues is a wrong result, a lost response or a hang.
 Under the benchmark's load the latency maxima of BLAS entry and exit are
 above their targets, which the uncontended case meets. The whole top is laid
-out unit by unit only, so paths between units are timed by the synthesis
-estimate alone. Some proofs are bounded or run at small sizes, and the
-synthesized netlist is simulated with one top-level case. The full list is
-in `dv/tests/known_issues.txt`.
+out unit by unit, so a path between units is covered by the port budgets of
+the two layouts it crosses and by no layout of the whole top. Some proofs
+are bounded or run at small sizes, and the synthesized netlist is simulated
+with one top-level case. The full list is in `dv/tests/known_issues.txt`.
 
 ## Make targets
 
@@ -108,9 +108,9 @@ in `dv/tests/known_issues.txt`.
 
 ## Measured results
 
-Every figure below names the make target that produced it. Targets are the
-customer's requirements. The `test` figures come from its last full run on a
-plain build. The instrumented build of `coverage` starts from other random
+Every figure below names the make target that produced it, and every one
+comes from the release RTL. Targets are the customer's requirements. The
+`test` figures come from its full run on a plain build. The instrumented build of `coverage` starts from other random
 register values, so its cycle counts differ slightly.
 
 | measurement | result | target | make target |
@@ -121,17 +121,19 @@ register values, so its cycle counts differ slightly.
 | instance record to first BLAS lookup, no load | at most 35 cycles | at most 40, met | `test` (case `latency`) |
 | BLAS exit to next TLAS lookup, no load | 3 cycles | at most 4, met | `test` (case `latency`) |
 | the same two under the benchmark's load | entry: median 41, 99th percentile 63, maximum 198; exit: median 5, 99th percentile 8, maximum 30 | reported, see known issues | `test` (case `bench`) |
-| top-level cases, bit-exact against the reference model | 27 of 27 | all | `test` |
-| line and branch coverage of `rtl/` | 97.2% of line points, 99.2% of branch points | 90% each, met | `coverage` |
-| cover points of the test plan | 52 of 52 | all | `coverage` |
+| top-level cases, bit-exact against the reference model | 33 of 33 | all | `test` |
+| lint of the shipped file list, Verilator -Wall and slang | clean | clean | `lint` |
+| latches, combinational loops, undriven or multiply driven nets | none | none | `elab` |
+| line and branch coverage of `rtl/` | 97.2% of line points (703 of 723), 99.3% of branch points (933 of 940) | 90% each, met | `coverage` |
+| cover points of the test plan | 54 of 54 | all | `coverage` |
 | proofs at small sizes | 27 of 27 tasks pass: unbounded proofs of the return unit and scheduler (2 slots), the miss registers (2 and 4 registers) and the fetch unit (4 slots, 2 and 4 registers), bounded stack proofs of 15 to 21 cycles (2 slots), and their cover tasks | all | `formal` |
 | mutants (30 deliberate one-line faults, each against its test) | 30 killed, none waived | at most 2 waived | `mutants` |
-| Murphi protocol models | 7 of 7 pass (the longest 156 s) | all | `model` |
-| timing at the ASAP7 slow corner, whole top flattened | met with 51 ps to spare by the layout estimate; 727,452 cells; netlist before repair -564.2 ps on the stack's event stage | 2.604 ns | `synth` |
-| unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no violation, meet setup and hold at both corners and are proved equal (worst WC setup +146.9 ps on xrt_stack, worst hold +7.3 ps at BC on xrt_intake) | every unit | `pnr` |
-| synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (22,734 cycles, 96 s) | pass | `gate-test` |
+| Murphi protocol models | 7 of 7 pass (the longest 89 s) | all | `model` |
+| timing at the ASAP7 slow corner, whole top flattened | met with 33 ps to spare by the layout estimate; 725,568 cells; netlist before repair -765.1 ps on the stack's event stage | 2.604 ns | `synth` |
+| unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no router violation and no slew, capacitance or fanout violation, meet setup and hold at both corners with port budgets that add up across units, and are proved equal (worst WC setup +79.7 ps on xrt_fetch, worst hold +6.3 ps at BC on xrt_trav) | every unit | `pnr` |
+| synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (23,133 cycles, 296 s on a loaded machine) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known | passes (37 cycles) | pass | `gate-reset` |
-| `make ci` on a clean clone, 8 cores | 15 minutes (922 s; coverage 838 s, formal 642 s, mutants 916 s) | about 30 minutes, met | `ci` |
+| `make ci` on a clean clone with `.ci/run`, 8 cores shared with layout runs | 24 minutes (1,431 s; coverage 1,367 s, formal 1,095 s, mutants 1,416 s) | about 30 minutes, met | `ci` |
 
 ### Throughput and the node cache
 
@@ -194,29 +196,44 @@ The whole top has about 727,000 cells and 106 RAM macros, far past what one
 layout run takes, so we lay it out unit by unit at full size from one
 configuration and one SDC in `syn/`. Reduced sizes would not help, because
 the box, triangle and transform pipes do not shrink with the configuration.
-Each unit's ports are timed against a virtual clock that takes the latency
-of the unit's own clock tree, with a maximum and a minimum delay on every
-port. Paths that cross units are covered by `make synth` only.
+Every port has a maximum and a minimum delay. A path between two units is
+checked by the two unit layouts that it crosses. Each connection of
+`xrt_top` has a boundary time in `syn/xrt.sdc`, by which the driving unit
+must have its output at the port, so the driving unit's output delay and the
+receiving unit's input delay add up to one period plus a 100 ps allowance for
+the wire between units, and their minimum delays add up for hold. A
+connection is split in half unless its driver takes it straight from a
+register or one side's logic is long, and the SDC lists those. `make synth`
+times the whole flattened top once more, by the synthesis estimate.
 
-| unit | WC setup / hold (ps) | BC setup / hold (ps) | cells | macros | area, standard cells / core (um2) | router violations | netlist equal to RTL |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| xrt_mem_port | 306.1 / 18.7 | 1099.8 / 16.0 | 3,777 | 0 | 498 / 1,763 | 0 | yes |
-| xrt_ctrl | 398.9 / 27.5 | 1152.0 / 20.9 | 15,373 | 0 | 2,207 / 4,067 | 0 | yes |
-| xrt_sched | 769.6 / 30.8 | 1287.1 / 15.6 | 28,385 | 2 | 3,563 / 7,724 | 0 | yes |
-| xrt_return | 229.2 / 23.9 | 1314.8 / 15.6 | 26,269 | 8 | 3,652 / 10,616 | 0 | yes |
-| xrt_trav | 356.7 / 32.4 | 810.2 / 9.2 | 38,118 | 24 | 4,856 / 27,322 | 0 | yes |
-| xrt_intake | 370.4 / 36.0 | 1217.3 / 7.3 | 48,469 | 0 | 6,754 / 11,810 | 0 | yes, with reads past an array end free |
-| xrt_raystore | 1350.7 / 38.8 | 1500.0 / 17.4 | 19,816 | 40 | 2,111 / 46,225 | 0 | yes |
-| xrt_box | 342.6 / 40.7 | 1223.2 / 9.0 | 95,226 | 0 | 12,911 / 23,727 | 0 | yes |
-| xrt_stack | 146.9 / 27.1 | 936.5 / 10.4 | 114,546 | 20 | 15,456 / 38,562 | 0 | yes |
-| xrt_fetch | 316.0 / 39.3 | 855.2 / 10.4 | 146,333 | 12 | 19,691 + 23,621 macros / 112,743 | 0 | yes |
-| xrt_xform | 399.9 / 22.9 | 1517.9 / 7.8 | 146,275 | 0 | 19,501 / 34,657 | 0 | yes |
-| xrt_tri | 195.7 / 30.0 | 1428.9 / 7.5 | 209,667 | 0 | 28,486 / 52,102 | 0 | yes |
+Up to the clock tree the port delays refer to a virtual clock that takes the
+latency of the unit's own tree. Once the tree is built they move to the
+tree's own clock, counted from its earliest leaf for hold and its latest for
+setup, so each corner times them with its own latency and the routed
+netlists carry only the hold buffers that their paths need.
 
-Every figure is from `make pnr-unit PNR_UNIT=unit` on the current RTL, and
+| unit | WC setup / hold (ps) | BC setup / hold (ps) | cells | hold buffers | macros | area, standard cells / core (um2) | router violations | netlist equal to RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| xrt_mem_port | 301.3 / 18.7 | 404.2 / 11.8 | 4,738 | 1,005 | 0 | 566 / 1,779 | 0 | yes |
+| xrt_ctrl | 207.1 / 24.8 | 311.7 / 13.9 | 15,161 | 1 | 0 | 2,184 / 4,067 | 0 | yes |
+| xrt_sched | 404.5 / 36.1 | 717.1 / 15.0 | 27,977 | 220 | 2 | 3,525 / 7,728 | 0 | yes |
+| xrt_return | 240.6 / 36.1 | 324.9 / 9.2 | 25,729 | 1,916 | 8 | 3,605 / 10,649 | 0 | yes |
+| xrt_trav | 136.3 / 16.5 | 294.8 / 6.3 | 31,459 | 3,454 | 24 | 4,314 / 27,322 | 0 | yes |
+| xrt_intake | 206.2 / 30.8 | 318.2 / 8.6 | 47,220 | 5,628 | 0 | 6,637 / 11,810 | 0 | yes |
+| xrt_raystore | 249.5 / 14.7 | 326.7 / 8.3 | 14,972 | 6,835 | 40 | 1,717 / 46,225 | 0 | yes |
+| xrt_box | 296.2 / 29.0 | 903.1 / 8.8 | 91,661 | 3,411 | 0 | 12,638 / 23,719 | 0 | yes |
+| xrt_stack | 196.0 / 33.8 | 324.8 / 8.7 | 108,275 | 880 | 20 | 15,030 / 38,583 | 0 | yes |
+| xrt_fetch | 79.7 / 28.9 | 154.6 / 13.7 | 131,844 | 4,291 | 12 | 18,381 + 23,621 macros / 112,743 | 0 | yes |
+| xrt_xform | 402.7 / 7.9 | 1123.8 / 7.6 | 139,489 | 10,527 | 0 | 18,930 / 34,657 | 0 | yes |
+| xrt_tri | 185.3 / 37.6 | 1061.8 / 8.7 | 204,354 | 13,369 | 0 | 28,058 / 52,114 | 0 | yes |
+
+Every figure is from `make pnr-unit PNR_UNIT=unit` on the release RTL, and
 `make pnr` runs all twelve. Cell counts are those of the routed netlist,
-hold buffers included. The equivalence checker compares each routed netlist
-with its RTL from one reset cycle, with the RAM macros compared at their pins.
+hold buffers included, and no pin of any unit is past its maximum slew,
+capacitance or fanout. The BC figures are the same when each routed unit is
+timed on the kit's own FF files. The equivalence checker compares each
+routed netlist with its RTL from one reset cycle, with every read of the
+reference defined and the RAM macros compared at their pins.
 
 The register files and RAM tiles have every signal pin on one vertical edge,
 on M4, with the macro's own supply pins 24 nm inside. Placed by the macro
@@ -229,10 +246,13 @@ edge. The global route beside the RAM columns of xrt_fetch cannot take its
 4,566 ports, so they sit on the top and bottom edges between the columns of
 a fixed 340 um die, with a 20 um channel.
 
-The port clock takes one latency for both corners, so port paths into the
-RAM macros read about 150 ps short of hold at WC and are padded with hold
-buffers (11,756 in xrt_raystore, 10,120 in xrt_trav, about 18,000 in
-xrt_fetch). See the known issues.
+The BC corner reads copies of the kit's FF Liberty files without the
+default timing groups that the kit gives XOR2, XNOR2 and HAxp5 on top of the
+conditional groups of its SS files, because the linked SS cells lack them
+and the timer would pass them by. The report times each routed unit once
+more on the kit's own FF files and fails if that BC slack is negative.
+xrt_fetch repairs slew with 30% of each limit in hand, because the
+miss-register write data runs to RAM tiles in both side columns.
 
 ## Known issues
 
