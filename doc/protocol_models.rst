@@ -15,23 +15,23 @@ Run times are from one ``make model`` run with two threads on a shared host with
 ======================== ========================================== ========== =======
 model                    sizes                                      states     time
 ======================== ========================================== ========== =======
-xrt_fetch_msg            3 rays, 2 lookups each, 3 lines, 1 or 2    89,257     9 s
+xrt_fetch_msg            3 rays, 2 lookups each, 3 lines, 1 or 2    89,257     5 s
                          ways, 2 miss registers, 2-beat bursts,
                          2 line buffers, whole lines only
-xrt_fetch_msg_records    as xrt_fetch_msg with 2 lines, 1 lookup    62,046     4 s
+xrt_fetch_msg_records    as xrt_fetch_msg with 2 lines, 1 lookup    62,046     2 s
                          per ray, whole lines and record halves
-xrt_fetch_pipe           3 rays, 2 lookups each, 2 lines, 1 or 2    124,516    63 s
+xrt_fetch_pipe           3 rays, 2 lookups each, 2 lines, 1 or 2    124,516    32 s
                          ways, 2 miss registers, 2-beat bursts,
                          steal after 4, whole lines only
-xrt_fetch_pipe_regs3     as xrt_fetch_pipe with 3 miss registers,   12,210     11 s
+xrt_fetch_pipe_regs3     as xrt_fetch_pipe with 3 miss registers,   12,210      6 s
                          3 lines and 1 lookup per ray
-xrt_fetch_pipe_records   as xrt_fetch_pipe with 3 miss registers,   257,450    156 s
+xrt_fetch_pipe_records   as xrt_fetch_pipe with 3 miss registers,   257,450     89 s
                          1 lookup per ray, whole lines and record
                          halves
-xrt_fetch_pipe_records4  4 rays, 1 lookup each, 2 lines, 3 miss     334,569    141 s
+xrt_fetch_pipe_records4  4 rays, 1 lookup each, 2 lines, 3 miss     334,569     68 s
                          registers, record halves only, no
                          liveness
-xrt_stack                one ray, ring of 4 in halves of 2, depth   3,308,603  80 s
+xrt_stack                one ray, ring of 4 in halves of 2, depth   3,308,603  49 s
                          10, 3 spill writes outstanding
 ======================== ========================================== ========== =======
 
