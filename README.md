@@ -174,14 +174,14 @@ monitor in the testbench.
 
 | kind | lookups | hits | line reads | first reference | after eviction | other | bytes |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| TLAS node | 71,770 | 40,899 | 18,437 | 341 | 18,096 | 0 | 2,359,936 |
-| instance record (64-byte half) | 28,140 | 0 | 24,593 | 512 | 0 | 24,081 | 1,573,952 |
-| BLAS node | 76,530 | 64,649 | 5,100 | 93 | 5,007 | 0 | 652,800 |
-| triangle line | 20,749 | 8,326 | 8,539 | 207 | 8,332 | 0 | 1,092,992 |
+| TLAS node | 71,774 | 40,598 | 18,437 | 341 | 18,096 | 0 | 2,359,936 |
+| instance record (64-byte half) | 28,257 | 0 | 24,513 | 512 | 0 | 24,001 | 1,568,832 |
+| BLAS node | 76,526 | 64,500 | 5,121 | 93 | 5,028 | 0 | 655,488 |
+| triangle line | 20,779 | 8,052 | 8,619 | 207 | 8,412 | 0 | 1,103,232 |
 | stack fill | | | 1 | | | | 32 |
 
 No read follows a resume. The records' "other" reads are re-reads of records
-that are never installed. The read bus is busy in 177,491 of the 233,570
+that are never installed. The read bus is busy in 177,735 of the 234,043
 cycles in which a node read waits (76%).
 
 The loaded latency maxima in Measured results come from express rays that
