@@ -379,7 +379,7 @@ The others are:
 - ``xrt_stack.sv:369``, a fill landing for a block that is not live, because
   its ray popped below the block while the read was in flight. It is
   reachable, but no test reaches it.
-- ``xrt_stack.sv:800`` and ``xrt_stack_slots.sv:153``, a spill write whose
+- ``xrt_stack.sv:800`` and ``xrt_stack_slots.sv:154``, a spill write whose
   block lies outside the window. The scene generator always places the
   spill area inside the window, so no case reaches them.
 
