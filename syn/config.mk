@@ -33,7 +33,7 @@ export XRT_BC_KIT_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # The kit's FF SIMPLE file gives XOR2, XNOR2 and HAxp5 a default timing group
 # for each input on top of the conditional ones of the SS file. Cells link to
-# the WC library, so the timer passed those groups by at BC. BC now reads
+# the WC library, and the timer would pass those groups by at BC. BC reads
 # copies of the FF files without groups that the SS cells lack, written to the
 # flow's objects folder, and corners.tcl times the routed design again on the
 # kit's own FF files. Each pair is matched by cell family (AO, INVBUF, OA, SEQ,
