@@ -133,7 +133,7 @@ register values, so its cycle counts differ slightly.
 | unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no router violation and no slew, capacitance or fanout violation, meet setup and hold at both corners with port budgets that add up across units, and are proved equal (worst WC setup +79.7 ps on xrt_fetch, worst hold +6.3 ps at BC on xrt_trav) | every unit | `pnr` |
 | synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (23,133 cycles, 296 s on a loaded machine) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known | passes (37 cycles) | pass | `gate-reset` |
-| `make ci` on a clean clone with `.ci/run`, 8 cores shared with layout runs | 24 minutes (1,431 s; coverage 1,367 s, formal 1,095 s, mutants 1,416 s) | about 30 minutes, met | `ci` |
+| `make ci` on a clean clone with `.ci/run`, 8 cores | 15 minutes (865 s; coverage 827 s, formal 602 s, mutants 860 s) | about 30 minutes, met | `ci` |
 
 ### Throughput and the node cache
 
