@@ -627,6 +627,36 @@ static int empty_slot(builder_t *b, uint32_t node_line)
 
 /* CHAIN */
 
+/* Chains run along +z, with child s spanning z from s to 50, so slot 0 is
+   the nearest child and slot 3 the farthest. */
+static void write_slot(builder_t *b, uint32_t node, int slot, uint32_t ref, float x_hi)
+{
+  const float lo[3] = {-4.0f, -4.0f, (float)slot}, hi[3] = {x_hi, 4.0f, 50.0f};
+  set_child(b, node, slot, ref, lo, hi);
+}
+
+static void write_empty_slot(builder_t *b, uint32_t node, int slot)
+{
+  const float lo[3] = {INFINITY, INFINITY, INFINITY}, hi[3] = {-INFINITY, -INFINITY, -INFINITY};
+  set_child(b, node, slot, 0, lo, hi);
+}
+
+static uint32_t empty_node(builder_t *b)
+{
+  uint32_t line = alloc_lines(b, 1);
+  for (int s = 0; s < 4; s++)
+    write_empty_slot(b, line, s);
+  return line;
+}
+
+static void chain_bounds(xrt_scene_t *scene)
+{
+  for (int a = 0; a < 3; a++) {
+    scene->bounds_lo[a] = a < 2 ? -4.0f : 0.0f;
+    scene->bounds_hi[a] = a < 2 ? 4.0f : 50.0f;
+  }
+}
+
 /* A chain of nodes along +z. Each node enters all four children, nearest
    first: the next node of the chain, then three references that the walk
    pushes. Past the last node the walk takes its children and then pops the
@@ -643,15 +673,7 @@ static void build_chain(builder_t *b, xrt_scene_t *scene)
   if (length < 1)
     length = 1;
 
-  uint32_t empty = alloc_lines(b, 1);
-  uint8_t *line = line_ptr(b, empty);
-  for (int s = 0; s < 4; s++) {
-    for (int a = 0; a < 3; a++) {
-      wrf(&line[16 * a + 4 * s], INFINITY);
-      wrf(&line[48 + 16 * a + 4 * s], -INFINITY);
-    }
-    wr32(&line[96 + 4 * s], 0);
-  }
+  uint32_t empty = empty_node(b);
 
   /* the extra node, if any, is the last line */
   int count = length + (push_at >= 0);
@@ -680,67 +702,19 @@ static void build_chain(builder_t *b, xrt_scene_t *scene)
       refs[length - 2 - (candidate - 4) / 3][1 + (candidate - 4) % 3] = special;
   }
 
-  /* child s spans z from s to 50, so the order is the slot order */
   for (int i = 0; i < count; i++) {
-    line = line_ptr(b, nodes[i]);
-    for (int s = 0; s < 4; s++) {
-      float lo[3] = {-4.0f, -4.0f, (float)s}, hi[3] = {4.0f, 4.0f, 50.0f};
-      for (int a = 0; a < 3; a++) {
-        wrf(&line[16 * a + 4 * s], lo[a]);
-        wrf(&line[48 + 16 * a + 4 * s], hi[a]);
-      }
-      wr32(&line[96 + 4 * s], refs[i][s]);
-    }
-    fill_random(b, &line[112], 16);
+    for (int s = 0; s < 4; s++)
+      write_slot(b, nodes[i], s, refs[i][s], 4.0f);
+    fill_random(b, line_ptr(b, nodes[i]) + 112, 16);
   }
 
   scene->tlas_root = nodes[0];
-  for (int a = 0; a < 3; a++) {
-    scene->bounds_lo[a] = a < 2 ? -4.0f : 0.0f;
-    scene->bounds_hi[a] = a < 2 ? 4.0f : 50.0f;
-  }
+  chain_bounds(scene);
   free(nodes);
   free(refs);
 }
 
 /* LOOP AND DEEP CHAINS */
-
-/* Both run along +z like the chain, with child s spanning z from s to 50,
-   so slot 0 is the nearest child and slot 3 the farthest. */
-static void write_slot(uint8_t *node, int slot, uint32_t ref, float x_hi)
-{
-  float lo[3] = {-4.0f, -4.0f, (float)slot}, hi[3] = {x_hi, 4.0f, 50.0f};
-  for (int a = 0; a < 3; a++) {
-    wrf(&node[16 * a + 4 * slot], lo[a]);
-    wrf(&node[48 + 16 * a + 4 * slot], hi[a]);
-  }
-  wr32(&node[96 + 4 * slot], ref);
-}
-
-static void write_empty_slot(uint8_t *node, int slot)
-{
-  for (int a = 0; a < 3; a++) {
-    wrf(&node[16 * a + 4 * slot], INFINITY);
-    wrf(&node[48 + 16 * a + 4 * slot], -INFINITY);
-  }
-  wr32(&node[96 + 4 * slot], 0);
-}
-
-static uint32_t empty_node(builder_t *b)
-{
-  uint32_t line = alloc_lines(b, 1);
-  for (int s = 0; s < 4; s++)
-    write_empty_slot(line_ptr(b, line), s);
-  return line;
-}
-
-static void chain_bounds(xrt_scene_t *scene)
-{
-  for (int a = 0; a < 3; a++) {
-    scene->bounds_lo[a] = a < 2 ? -4.0f : 0.0f;
-    scene->bounds_hi[a] = a < 2 ? 4.0f : 50.0f;
-  }
-}
 
 /* A loop of loop_length nodes after loop_lead nodes that only lead into it.
    Each loop node's nearest child is the next loop node, and the last one
@@ -764,21 +738,20 @@ static void build_loop(builder_t *b, xrt_scene_t *scene)
     note_node(b, nodes[i], i);
   }
   for (int i = 0; i < count; i++) {
-    uint8_t *node = line_ptr(b, nodes[i]);
     uint32_t next = i + 1 < count ? nodes[i + 1] : nodes[lead];
     int own = 0;
     if (i >= lead) {
       int k = i - lead;
       own = pushes * (k + 1) / length - pushes * k / length;
     }
-    write_slot(node, 0, next, 4.0f);
+    write_slot(b, nodes[i], 0, next, 4.0f);
     for (int s = 1; s < 4; s++) {
       if (s <= own)
-        write_slot(node, s, empty, 4.0f);
+        write_slot(b, nodes[i], s, empty, 4.0f);
       else
-        write_empty_slot(node, s);
+        write_empty_slot(b, nodes[i], s);
     }
-    fill_random(b, &node[112], 16);
+    fill_random(b, line_ptr(b, nodes[i]) + 112, 16);
   }
   scene->tlas_root = nodes[0];
   chain_bounds(scene);
@@ -828,11 +801,10 @@ static void build_deep(builder_t *b, xrt_scene_t *scene)
   if (instance) {
     uint32_t blas_root = alloc_lines(b, 1);
     note_node(b, blas_root, length);
-    uint8_t *node = line_ptr(b, blas_root);
-    write_slot(node, 0, leaf, 4.0f);
+    write_slot(b, blas_root, 0, leaf, 4.0f);
     for (int s = 1; s < 4; s++)
-      write_slot(node, s, (2u << 30) | (0xB00u + s), 4.0f);
-    fill_random(b, &node[112], 16);
+      write_slot(b, blas_root, s, (2u << 30) | (0xB00u + s), 4.0f);
+    fill_random(b, line_ptr(b, blas_root) + 112, 16);
 
     uint32_t record_line = alloc_lines(b, 1);
     uint8_t *record = line_ptr(b, record_line);
@@ -858,16 +830,15 @@ static void build_deep(builder_t *b, xrt_scene_t *scene)
     note_node(b, nodes[i], i);
   }
   for (int i = 0; i < length; i++) {
-    uint8_t *node = line_ptr(b, nodes[i]);
     int proc = i >= proc_first && i < proc_first + proc_count;
-    write_slot(node, 0, i + 1 < length ? nodes[i + 1] : end, 4.0f);
+    write_slot(b, nodes[i], 0, i + 1 < length ? nodes[i + 1] : end, 4.0f);
     for (int s = 1; s < 4; s++) {
       if (s > pushes)
-        write_empty_slot(node, s);
+        write_empty_slot(b, nodes[i], s);
       else
-        write_slot(node, s, proc ? (2u << 30) | (0x100u * i + s) : empty, s <= wide ? 4.0f : 0.0f);
+        write_slot(b, nodes[i], s, proc ? (2u << 30) | (0x100u * i + s) : empty, s <= wide ? 4.0f : 0.0f);
     }
-    fill_random(b, &node[112], 16);
+    fill_random(b, line_ptr(b, nodes[i]) + 112, 16);
   }
   scene->tlas_root = nodes[0];
   chain_bounds(scene);
