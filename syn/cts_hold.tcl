@@ -4,13 +4,12 @@
 # latest at WC. Input hold at WC would then start some 100 ps too early, and
 # thousands of port paths would get hold buffers that an integrated top does
 # not need. Once the tree is built, the port delays move to the clock of the
-# tree itself and
-# count from its arrival at one of its leaves, which every corner times on
-# its own. Hold checks at inputs and outputs count from the earliest leaf,
-# setup checks from the latest. Both units of a split path then refer to the
-# same time, and the skew of the tree is charged once, at the receiving end.
-# The flow's repair after the tree is skipped in syn/config.mk and runs here
-# instead, on the new port delays.
+# tree itself and count from its arrival at one of its leaves, which every
+# corner times on its own. Hold checks at inputs and outputs count from the
+# earliest leaf, setup checks from the latest. Both units of a split path then
+# refer to the same time, and the skew of the tree is charged once, at the
+# receiving end. The flow's repair after the tree is skipped in syn/config.mk
+# and runs here instead, on the new port delays.
 set early_leaf ""
 set late_leaf ""
 foreach pin [all_registers -clock_pins] {
