@@ -63,6 +63,8 @@ Field          Bits    Meaning
 ``dir``        3x32    FP32 direction, need not be normalized
 ``tmin``       32      FP32 start of the interval
 ``tmax``       32      FP32 end of the interval
+``time``       32      FP32 time of the ray in the frame, 0 to 1, at which
+                       motion instances are interpolated
 ``flags``      16      ray flags
 ``mask``       8       instance inclusion mask
 ``tlas_root``  32      child reference of the root of the walk, a node of
@@ -118,7 +120,7 @@ Field       Bits   Meaning
 ``handle``  12     slot and sequence number (a candidate's handle is what a resume
                    must quote; in a final response it is informational, and it is
                    zero for a ray retired at intake)
-``status``  4      status code, see below
+``status``  5      status code, see below
 ``hit``     1      the hit fields are valid
 ``fields``  see    ``t``, ``u``, ``v``, ``prim_id``, ``prim_kind``, ``front_face``,
                    ``inst_valid``, ``inst_id`` (30 bits), ``user_id`` (24 bits)
@@ -157,10 +159,14 @@ Code  Name              Cause
 13    STACK_OVERFLOW    the ray dropped a push at its stack limit, see Stack limit
 14    BAD_MATRIX        logged only: an instance was rejected by the matrix check
 15    BAD_RESUME        logged only: a resume command for no waiting candidate
+16    BAD_TIME          time is NaN, below 0 or above 1
 ====  ================  ========================================================
 
-Codes 2 to 7 are decided at intake, in that order of precedence, and the ray
-is retired at once without taking a slot. Codes 8 to 13 end a ray that was
+Codes 2 to 7 and 16 are decided at intake, in the order BAD_ORIGIN,
+BAD_DIRECTION, ZERO_DIRECTION, BAD_INTERVAL, BAD_FLAGS, BAD_TIME,
+MASK_ZERO, and the first that applies retires the ray at once without
+taking a slot. Infinite times are above 1 or below 0 and are retired, and a
+time of -0 is accepted. Codes 8 to 13 end a ray that was
 accepted; the other rays are never affected. A ray that ends with an error
 code has no hit fields, even if it had committed one.
 
@@ -174,13 +180,15 @@ Transfer            ID      Length  Size  Burst  Address
 ==================  ======  ======  ====  =====  =============================
 node line read      0-127   4       32 B  INCR   base + line x 128
 record half read    0-127   2       32 B  INCR   base + record offset x 64
+motion record read  0-127   4       32 B  INCR   base + line x 128
 stack fill read     0x80    1       32 B  INCR   spill base + slot x 1024 + block x 32
 stack spill write   0x00    1       32 B  INCR   spill base + slot x 1024 + block x 32
 ==================  ======  ======  ====  =====  =============================
 
 ``ARCACHE`` and ``AWCACHE`` are 0011, the protection bits are 000, ``WSTRB``
-is all ones and ``WLAST`` is set. The record offset is bits 29:0 of the
-instance reference. A node or record read's ID is the miss register that
+is all ones and ``WLAST`` is set. The record offset is bits 28:0 of a
+static instance reference, and the line of a motion record is bits 28:0 of
+a motion instance reference. A node or record read's ID is the miss register that
 owns it. At most 128 node and record reads are outstanding, and an ID is not
 reused until the last beat of its previous burst has arrived. Beats of different
 bursts may arrive interleaved and in any order between IDs. Fill reads and
@@ -190,16 +198,20 @@ spill writes use one ID each, so their responses return in issue order.
 Every address the unit issues lies in the window, with the whole transfer
 inside it. An ``RRESP`` or ``BRESP`` other than OKAY is an error. An error on
 any beat of a node read ends every ray waiting for that line with AXI_READ,
-and nothing of that line is cached. An error on either beat of a record read
-ends every ray waiting for that record with AXI_READ.
+and nothing of that line is cached. An error on any beat of a record read of
+either kind ends every ray waiting for that record with AXI_READ.
 
-Instance records are never cached. Rays that miss on one record while its
-read is outstanding share that read, and a ray that looks up the record
-after the deliveries of that read have started issues a new read. A record
-lookup compares the cache tags all the same, so a line that is cached
-because it was also reached as a node or triangle line serves the record
-from the cache, even while a record read of the same half is outstanding. A
-record lookup that misses counts in PERF_CACHE_MISSES.
+Instance records of both kinds are never cached. Rays that miss on one
+record while its read is outstanding share that read, and a ray that looks
+up the record after the deliveries of that read have started issues a new
+read. A static record is read as its 64-byte half of the line and a motion
+record as its whole line. Only lookups of the same kind and the same bytes
+share a read: a motion record lookup never joins a read of a record half or
+of a node or triangle line, and no other lookup joins a motion record read.
+A record lookup of either kind compares the cache tags all the same, so a
+line that is cached because it was also reached as a node or triangle line
+serves the record from the cache, even while a record read of the same line
+is outstanding. A record lookup that misses counts in PERF_CACHE_MISSES.
 
 An error on a spill write ends its ray with AXI_WRITE at the ray's next
 step, or is only logged if the ray has already ended. AW and W of one spill
@@ -225,7 +237,10 @@ Type  Name             Bits 29:0                                   Memory
 1     triangle leaf    count - 1 in 29:28, offset in 128-byte      ceil(count / 2) lines, two
                        units in 27:0                               triangles each
 2     procedural leaf  primitive index                             none
-3     instance leaf    offset in 64-byte units                     half a line
+3     instance leaf    kind in 29 (0 static record, 1 motion       half a line (static) or one
+                       record), offset in 28:0, in 64-byte units   line (motion)
+                       for a static record and in 128-byte units
+                       for a motion record
 ====  ===============  ==========================================  ==============================
 
 An internal node comes in two formats. The FP32 node holds four children
@@ -241,8 +256,8 @@ either format, and a node of either format can have children of both.
 
 A line is legal only when its 128 bytes lie inside the window, that is when
 its line number (the offset in 128-byte units, which is bits 28:0 for a node
-of either format, plus the line index within a triangle leaf, or the
-instance offset divided by two) is below
+of either format and for a motion record, plus the line index within a
+triangle leaf, or bits 28:0 divided by two for a static record) is below
 (``WINDOW_LIMIT`` - ``WINDOW_BASE``) / 128. A reference to a line outside the
 window ends the ray with WINDOW when it is visited, and no read is issued.
 The line number is also the one that the AXI address and the error log
@@ -259,6 +274,20 @@ is read as a wide node at line 0x0800_0000 (16 GB), an unrelated line that
 can lie inside the window. The unit does not detect such a reference, so a
 hierarchy written for release 1.0 must keep its nodes below 64 GB from the
 window base. Every other reference reads as before.
+
+Format change from release 1.1
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Release 1.1 (VERSION 0x00010001) reads bits 29:0 of an instance reference
+as the record offset in 64-byte units. From release 1.2 (VERSION
+0x00010002) bit 29 selects the record kind, so a static record reference
+whose offset is 2^29 units (32 GB) or more decodes as a motion record at
+line offset modulo 2^29. For example, a static record at offset
+0x2000_0010 (32 GB + 1 KB) is read as the motion record of line 0x10, an
+unrelated line that can lie inside the window. The unit does not detect
+such a reference, so a hierarchy written for release 1.1 must keep its
+instance records below 32 GB from the window base. Every other reference
+reads as before.
 
 FP32 node (128 bytes)
 ~~~~~~~~~~~~~~~~~~~~~
@@ -340,8 +369,51 @@ Bytes   Content                   Type
 59-63   reserved, ignored
 ======  ========================  ============================================
 
-The instance index reported in hits (``inst_id``) is the record's offset in
-64-byte units, that is bits 29:0 of the instance reference.
+The instance index reported in hits and logged with BAD_MATRIX
+(``inst_id``) is the record's offset from the window base in 64-byte units
+for both kinds: bits 28:0 of a static reference, and twice bits 28:0 of a
+motion reference.
+
+Motion record (128 bytes)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A motion record is an instance that moves during the frame. It occupies one
+whole line and holds the matrix at time 0 (M0) and at time 1 (M1).
+
+=======  ========================  ============================================
+Bytes    Content                   Type
+=======  ========================  ============================================
+0-63     a static record, with     as Instance record: M0 in bytes 0-47, then
+         its matrix as M0          BLAS root, mask, flags and user ID
+64-111   M1                        FP32 x 12, row-major 3x4, as M0
+112-127  reserved, ignored
+=======  ========================  ============================================
+
+A motion reference and a static reference may name the same bytes. Each is
+read as its own kind, so a motion reference to the line of a static record
+reads the next 64 bytes as M1, and a static reference to the lower half of
+a motion record reads it as a static record with M0.
+
+Well-formed scenes
+~~~~~~~~~~~~~~~~~~
+
+The box of a child in a node bounds what the child can reach, and the unit
+relies on it only for which rays find which hits. A scene is well formed
+when every child box contains the boxes of its own children, the triangles
+of its leaves and, for an instance, the BLAS root's box taken to world
+space. For a static instance that is the box of M^-1 applied to the root
+box. For a motion instance it is the box of M(t)^-1 applied to the root box
+for every time t in [0, 1], where M(t) is the interpolated matrix of
+Instance transform, and the box must be unbounded when the determinant of
+M(t) is zero for some t in [0, 1]. The end poses alone are not enough,
+because M(t)^-1 is not the blend of M0^-1 and M1^-1. For example, with
+M0 = I and M1 a turn of 90 degrees about z, object point (1, 0, 0) is at
+world (1, 0, 0) at time 0 and (0, -1, 0) at time 1, but at world
+(1.2, -0.4, 0) at time 0.25.
+
+A scene that is not well formed is still walked exactly as written, node by
+node, and the results follow from the steps of Traversal. Nothing in it is
+an error.
 
 Spill block
 ~~~~~~~~~~~
@@ -529,6 +601,21 @@ at the ports except timing.
 Instance transform
 ~~~~~~~~~~~~~~~~~~
 
+At intake every accepted ray gets ``w0 = 1 - time``, one FP32 subtraction,
+which is kept with the world ray. For a motion record the matrix M used
+below is interpolated per element from M0 and M1 of the record as
+
+``m[i][j] = (w0 x m0[i][j]) + (time x m1[i][j])``
+
+with both products and the sum rounded as FP32 operations in that order.
+For a static record M is M0 unchanged. Because 0 x infinity is NaN, a
+motion record with a NaN or infinite element in either matrix has a bad M
+at every time, 0 and 1 included. At time 0 M equals M0 and at time 1 it
+equals M1, except that an element may be a zero of the other sign, which
+changes no step below. For example, M0 = diag(1, 1, 1) and
+M1 = diag(-1, 1, 1) give a singular M at time 0.5 exactly, and at no other
+time.
+
 1. The instance is skipped as a miss when ``instance mask AND ray mask`` is
    zero.
 2. The matrix is bad when an element is NaN or infinite, or when the
@@ -551,7 +638,8 @@ Instance transform
 
 A bad instance is a miss for the ray and a BAD_MATRIX log event carrying the
 instance index. A masked-out instance is a miss without an event, and its
-matrix is not judged.
+matrix is not judged. Steps 2 to 5 run on M, so a motion instance can be
+good for one ray and bad for another ray at another time.
 
 Traversal
 ---------
@@ -780,6 +868,13 @@ an error beat on a line with many waiters    every waiter ends with AXI_READ, ot
 several rays miss on one record              one 64-byte read; every waiter gets the same record
 a record looked up after its read delivered  a new 64-byte read, because records are not cached
 a line read as a record half and as a line   two reads; each ray gets its own half or line
+several rays miss on one motion record       one 128-byte read; every waiter gets the same record
+a motion record and a record half of a line  two reads; each ray gets the bytes its reference names
+a motion record and a node line of a line    two reads; each ray gets the line as its own kind
+a motion record looked up while its line is  a hit, served from the cache, no read
+cached as a node or triangle line
+a motion record looked up after its read     a new 128-byte read, because records are not cached
+delivered
 two rays ready at once                       express rays in push order, others free, bounded as below
 final responses and candidates of two rays   order is free
 resume against the slot's next candidate     only the matching sequence number acts
@@ -797,8 +892,10 @@ Express rays (a BLAS entry after its transform, or a BLAS exit) are picked
 in the order in which traversal control made them ready.
 
 Without contention an express ray reaches S1 the cycle after traversal
-control decides, so an instance record leads to the first BLAS lookup within
-40 cycles and a BLAS exit leads to the next TLAS lookup within 4 cycles.
+control decides, so an instance record of either kind leads to the first
+BLAS lookup within 40 cycles of its last R beat, even when a starvation pick
+takes the express ray's cycle, and a BLAS exit leads to the next TLAS
+lookup within 4 cycles.
 Under contention an express ray that finds N - 1 express rays waiting ahead
 of it is picked within N + ceil(N / 15) + 3 picks, which is 277 picks with
 256 slots. While the fetch unit takes a pick every cycle it is picked within
@@ -818,7 +915,7 @@ Address      Name                Access        Reset       Fields
 ===========  ==================  ============  ==========  ===================================================
 0x000        CTRL                rw            0x1         0 ENABLE, 1 INVALIDATE (write 1, reads 0, idle only)
 0x004        STATUS              ro            \-          0 IDLE, 24:16 SLOTS_IN_USE
-0x008        VERSION             ro            0x00010001  31:16 major release, 15:0 minor release
+0x008        VERSION             ro            0x00010002  31:16 major release, 15:0 minor release
 0x010        WINDOW_BASE_LO      rw, idle      0           31:7 address bits 31:7, 6:0 read 0
 0x014        WINDOW_BASE_HI      rw, idle      0           15:0 address bits 47:32
 0x018        WINDOW_LIMIT_LO     rw, idle      0           31:7 address bits 31:7 (exclusive limit)
@@ -830,8 +927,9 @@ Address      Name                Access        Reset       Fields
 0x034        IRQ_STATUS          ro            0           0 LOG (error log not empty)
 0x040+4c     ERR_COUNT[c]        ro, wc        0           saturating count of events with code c (2 to 15)
 0x080        LOG_STATUS          ro, wc        0           5:0 entries, 31:16 dropped entries (saturating)
-0x084        LOG_HEAD0           ro            0           31 valid, 27:24 code, 23:16 slot, 15:0 tag
+0x084        LOG_HEAD0           ro            0           31 valid, 28:24 code, 23:16 slot, 15:0 tag
 0x088        LOG_HEAD1           ro, pop       0           info of the head entry, a read pops it
+0x090        ERR_COUNT_TIME      ro, wc        0           saturating count of events with code 16 (BAD_TIME)
 0x0C0        PERF_CYCLES         ro, wc        0           cycles since the last clear
 0x0C4        PERF_RAYS_ACCEPTED  ro, wc        0           ray requests accepted, bad ones included
 0x0C8        PERF_RAYS_RETIRED   ro, wc        0           final responses accepted by the shader
@@ -874,7 +972,7 @@ Events are:
 ================  ============================================  =================
 Code              When                                          Info
 ================  ============================================  =================
-2 to 7            a ray is retired at intake (slot 0)           0
+2 to 7, 16        a ray is retired at intake (slot 0)           0
 8 to 13           a ray's final response is accepted            line number for
                                                                 WINDOW and AXI_READ
                                                                 of a line, else 0
