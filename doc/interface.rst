@@ -63,7 +63,7 @@ Field          Bits    Meaning
 ``dir``        3x32    FP32 direction, need not be normalized
 ``tmin``       32      FP32 start of the interval
 ``tmax``       32      FP32 end of the interval
-``time``       32      FP32 time of the ray in the frame, 0 to 1, at which
+``ray_time``   32      FP32 time of the ray in the frame, 0 to 1, at which
                        motion instances are interpolated
 ``flags``      16      ray flags
 ``mask``       8       instance inclusion mask
@@ -159,7 +159,7 @@ Code  Name              Cause
 13    STACK_OVERFLOW    the ray dropped a push at its stack limit, see Stack limit
 14    BAD_MATRIX        logged only: an instance was rejected by the matrix check
 15    BAD_RESUME        logged only: a resume command for no waiting candidate
-16    BAD_TIME          time is NaN, below 0 or above 1
+16    BAD_TIME          ``ray_time`` is NaN, below 0 or above 1
 ====  ================  ========================================================
 
 Codes 2 to 7 and 16 are decided at intake, in the order BAD_ORIGIN,
@@ -390,9 +390,12 @@ Bytes    Content                   Type
 =======  ========================  ============================================
 
 A motion reference and a static reference may name the same bytes. Each is
-read as its own kind, so a motion reference to the line of a static record
-reads the next 64 bytes as M1, and a static reference to the lower half of
-a motion record reads it as a static record with M0.
+read as its own kind. A motion reference to the line of a static record
+reads the next 64 bytes as M1. A static reference to the lower half of a
+motion record reads it as a static record with M0, and a static reference
+to the upper half reads bytes 64-127 as a static record, so M1 is its
+matrix and bytes 112-127 are its BLAS root, mask, flags and user ID. Bytes
+112-127 are ignored only by a motion reference.
 
 Well-formed scenes
 ~~~~~~~~~~~~~~~~~~
@@ -403,9 +406,15 @@ when every child box contains the boxes of its own children, the triangles
 of its leaves and, for an instance, the BLAS root's box taken to world
 space. For a static instance that is the box of M^-1 applied to the root
 box. For a motion instance it is the box of M(t)^-1 applied to the root box
-for every time t in [0, 1], where M(t) is the interpolated matrix of
-Instance transform, and the box must be unbounded when the determinant of
-M(t) is zero for some t in [0, 1]. The end poses alone are not enough,
+for every time t in [0, 1], where M(t) = (1 - t) M0 + t M1 in exact
+arithmetic, and the box must be unbounded when the determinant of M(t) is
+zero for some t in [0, 1]. The unit interpolates and transforms in FP32,
+so a scene builder keeps a small relative margin around that box, as it
+does for a static instance. Under an FP32 node an unbounded box has
+infinite bounds. Under a wide node, whose planes are always finite, the
+widest box of the format serves (origin -(2 - 2^-23) x 2^127 and exponent
+127 on each axis, qlo 0 and qhi 255), because it covers every finite
+coordinate. The end poses alone are not enough,
 because M(t)^-1 is not the blend of M0^-1 and M1^-1. For example, with
 M0 = I and M1 a turn of 90 degrees about z, object point (1, 0, 0) is at
 world (1, 0, 0) at time 0 and (0, -1, 0) at time 1, but at world
@@ -601,11 +610,11 @@ at the ports except timing.
 Instance transform
 ~~~~~~~~~~~~~~~~~~
 
-At intake every accepted ray gets ``w0 = 1 - time``, one FP32 subtraction,
+At intake every accepted ray gets ``w0 = 1 - ray_time``, one FP32 subtraction,
 which is kept with the world ray. For a motion record the matrix M used
 below is interpolated per element from M0 and M1 of the record as
 
-``m[i][j] = (w0 x m0[i][j]) + (time x m1[i][j])``
+``m[i][j] = (w0 x m0[i][j]) + (ray_time x m1[i][j])``
 
 with both products and the sum rounded as FP32 operations in that order.
 For a static record M is M0 unchanged. Because 0 x infinity is NaN, a

@@ -22,9 +22,11 @@ module xrt_ctrl
 );
 
   localparam int NUM_EVENTS = 3;
-  localparam int NUM_CODES = 16;
+  localparam int NUM_CODES = NUM_STATUS;
   localparam int FIRST_COUNTED = 2;  // codes 0 and 1 are not events
   localparam int NUM_COUNTERS = NUM_CODES - FIRST_COUNTED;
+  localparam int ERR_BLOCK_CODES = 16;  // codes with a counter at 0x040 + 4c
+  localparam int BLOCK_INDEX_W = $clog2(ERR_BLOCK_CODES);
   localparam int NUM_PERF = 8;
   localparam int LOG_DEPTH = CFG.errlog_depth;
   localparam int LOG_PTR_W = $clog2(LOG_DEPTH);
@@ -36,7 +38,7 @@ module xrt_ctrl
   localparam int HI_W = ADDR_W - 32;
   localparam int LINE_DIFF_W = ADDR_W - WINDOW_SHIFT;
 
-  localparam logic [31:0] VERSION = 32'h0001_0001;
+  localparam logic [31:0] VERSION = 32'h0001_0002;
   localparam logic [VISIT_W-1:0] VISIT_LIMIT_RESET = VISIT_W'(4096);
 
   // REGISTER ADDRESSES
@@ -59,6 +61,7 @@ module xrt_ctrl
   localparam addr12_t ADDR_LOG_STATUS = 12'h080;
   localparam addr12_t ADDR_LOG_HEAD0 = 12'h084;
   localparam addr12_t ADDR_LOG_HEAD1 = 12'h088;
+  localparam addr12_t ADDR_ERR_COUNT_TIME = 12'h090;
   localparam addr12_t ADDR_PERF = 12'h0C0;
 
   localparam int CTRL_ENABLE = 0;
@@ -86,7 +89,15 @@ module xrt_ctrl
   endfunction
 
   function automatic logic is_err_count(addr12_t addr);
-    return addr >= ADDR_ERR_COUNT && addr < ADDR_ERR_COUNT + addr12_t'(4 * NUM_CODES);
+    return addr >= ADDR_ERR_COUNT && addr < ADDR_ERR_COUNT + addr12_t'(4 * ERR_BLOCK_CODES);
+  endfunction
+
+  // Codes past the block have their counters elsewhere in the map.
+  function automatic addr12_t err_count_addr(int code);
+    if (code == int'(ST_BAD_TIME)) begin
+      return ADDR_ERR_COUNT_TIME;
+    end
+    return ADDR_ERR_COUNT + addr12_t'(4 * code);
   endfunction
 
   function automatic logic is_perf(addr12_t addr);
@@ -101,7 +112,7 @@ module xrt_ctrl
       ADDR_CTRL, ADDR_STATUS, ADDR_VERSION, ADDR_WINDOW_BASE_LO, ADDR_WINDOW_BASE_HI,
       ADDR_WINDOW_LIMIT_LO, ADDR_WINDOW_LIMIT_HI, ADDR_SPILL_BASE_LO, ADDR_SPILL_BASE_HI,
       ADDR_VISIT_LIMIT, ADDR_IRQ_ENABLE, ADDR_IRQ_STATUS, ADDR_LOG_STATUS, ADDR_LOG_HEAD0,
-      ADDR_LOG_HEAD1:
+      ADDR_LOG_HEAD1, ADDR_ERR_COUNT_TIME:
       return 1'b1;
       default: return is_err_count(addr) || is_perf(addr);
     endcase
@@ -191,8 +202,9 @@ module xrt_ctrl
   assign invalidate_request = addr == ADDR_CTRL && strobe[0] && wdata[CTRL_INVALIDATE];
   // A ray accepted in the setup cycle is in a slot when the write lands, so
   // it makes the unit busy for that write although idle is still high.
-  assign idle_refused = apb_req.pwrite && (!idle || ray_accept) &&
-      (is_idle_only(addr) || invalidate_request);
+  assign idle_refused = apb_req.pwrite && (!idle || ray_accept) && (is_idle_only(
+      addr
+  ) || invalidate_request);
   assign setup_error = !is_mapped(addr) || idle_refused;
 
   // Codes 0 and 1 have no counter and read zero.
@@ -203,13 +215,14 @@ module xrt_ctrl
   always_comb begin
     read_value = '0;
     if (is_err_count(addr)) begin
-      read_value = err_count_view[addr[5:2]];
+      read_value = err_count_view[addr[BLOCK_INDEX_W+1:2]];
     end else if (is_perf(addr)) begin
       read_value = perf_count_q[addr[4:2]];
     end else begin
       case (addr)
         ADDR_CTRL: read_value[CTRL_ENABLE] = enable_q;
         ADDR_VERSION: read_value = VERSION;
+        ADDR_ERR_COUNT_TIME: read_value = err_count_view[ST_BAD_TIME];
         ADDR_WINDOW_BASE_LO: read_value[31:WINDOW_SHIFT] = window_base_lo_q;
         ADDR_WINDOW_BASE_HI: read_value[HI_W-1:0] = window_base_hi_q;
         ADDR_WINDOW_LIMIT_LO: read_value[31:WINDOW_SHIFT] = window_limit_lo_q;
@@ -226,7 +239,7 @@ module xrt_ctrl
         ADDR_LOG_HEAD0: begin
           if (log_valid) begin
             read_value[31] = 1'b1;
-            read_value[27:24] = log_head.code;
+            read_value[24+:STATUS_W] = log_head.code;
             read_value[23:16] = log_head.slot;
             read_value[15:0] = log_head.tag;
           end
@@ -403,7 +416,7 @@ module xrt_ctrl
         // A write clears the counter, and the events of that cycle count
         // from zero. The add does not wait for the address decode.
         sum = {1'b0, err_count_q[c]} + 33'(events);
-        if (writes(ADDR_ERR_COUNT + addr12_t'(4 * (c + FIRST_COUNTED)))) begin
+        if (writes(err_count_addr(c + FIRST_COUNTED))) begin
           err_count_q[c] <= 32'(events);
         end else begin
           err_count_q[c] <= sum[32] ? '1 : sum[31:0];
@@ -524,6 +537,8 @@ module xrt_ctrl
   initial begin
     assert (LOG_DEPTH >= NUM_EVENTS && LOG_COUNT_W <= LOG_ENTRIES_W)
     else $error("error log depth out of range");
+    assert (NUM_CODES == ERR_BLOCK_CODES + 1 && int'(ST_BAD_TIME) == ERR_BLOCK_CODES)
+    else $error("error counters beyond the block do not match the status codes");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) apb_req.psel && apb_req.penable |-> $past(
@@ -552,7 +567,7 @@ module xrt_ctrl
 
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : gen_counter_checks
     assert property (@(posedge clk) disable iff (!rst_n) err_count_q[c] == '1 && !writes(
-        ADDR_ERR_COUNT + addr12_t'(4 * (c + FIRST_COUNTED))
+        err_count_addr(c + FIRST_COUNTED)
     ) |=> err_count_q[c] == '1)
     else $error("error counter wrapped");
   end

@@ -6,24 +6,24 @@ module xrt_intake
     parameter xrt_cfg_t CFG = XRT_CFG_DEFAULT,
     parameter type ray_req_t = xrt_pkg::ray_req_t
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                ray_valid,
-    output logic                ray_ready,
-    input  ray_req_t            ray,
-    input  logic                enable,
-    output logic                world_wr_valid,
-    output ray_wr_t             world_wr,
-    output logic                new_valid,
-    input  logic                new_ready,
-    output new_ray_t            new_ray,
-    output logic                retire_valid,
-    input  logic                retire_ready,
-    output retire_t             retire,
-    input  logic                free_valid,
-    input  slot_t               free_slot,
-    output logic     [SLOT_W:0] slots_in_use,
-    output logic                perf_accepted
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 ray_valid,
+    output logic                 ray_ready,
+    input  ray_req_t             ray,
+    input  logic                 enable,
+    output logic                 world_wr_valid,
+    output world_wr_t            world_wr,
+    output logic                 new_valid,
+    input  logic                 new_ready,
+    output new_ray_t             new_ray,
+    output logic                 retire_valid,
+    input  logic                 retire_ready,
+    output retire_t              retire,
+    input  logic                 free_valid,
+    input  slot_t                free_slot,
+    output logic      [SLOT_W:0] slots_in_use,
+    output logic                 perf_accepted
 );
 
   localparam int NUM_SLOTS = int'(CFG.num_slots);
@@ -37,6 +37,8 @@ module xrt_intake
   // shear multiply, conversion.
   localparam int ALLOC_STAGE = FP_RCP_LAT + 1 + XF_MUL_LAT + 1;
   localparam int RCP_DELAY = XF_MUL_LAT + 2;  // reciprocal output to the allocate stage
+  localparam int W0_STAGE = ALLOC_STAGE - FP_ADD_LAT - 1;  // side stage that feeds the w0 adder
+  localparam fp32_t FP32_ONE = 32'h3F80_0000;
 
   // A new ray holds its place in the new-ray FIFO from acceptance until
   // traversal control takes it, so the FIFO covers the whole pipeline.
@@ -54,6 +56,7 @@ module xrt_intake
     fp32_t [2:0] dir;
     fp32_t tmin;
     fp32_t tmax;
+    fp32_t ray_time;
     ray_flags_t flags;
     logic [7:0] mask;
     child_ref_t root;
@@ -80,6 +83,11 @@ module xrt_intake
 
   function automatic logic fp_bad(fp32_t value);
     return fp_is_nan(value) || fp_is_inf(value);
+  endfunction
+
+  // NaN or outside [0, 1], where -0 is inside
+  function automatic logic time_bad(fp32_t value);
+    return fp_is_nan(value) || fp_lt(value, '0) || fp_lt(FP32_ONE, value);
   endfunction
 
   // Axis of the largest magnitude, lowest index on ties
@@ -190,6 +198,8 @@ module xrt_intake
       accept_status = ST_BAD_INTERVAL;
     end else if (flags_bad(accept_ray.flags)) begin
       accept_status = ST_BAD_FLAGS;
+    end else if (time_bad(accept_ray.ray_time)) begin
+      accept_status = ST_BAD_TIME;
     end else if (accept_ray.mask == '0) begin
       accept_status = ST_MASK_ZERO;
     end else begin
@@ -202,6 +212,7 @@ module xrt_intake
     accept_side.dir = accept_ray.dir;
     accept_side.tmin = accept_ray.tmin;
     accept_side.tmax = accept_ray.tmax;
+    accept_side.ray_time = accept_ray.ray_time;
     accept_side.flags = accept_ray.flags;
     accept_side.mask = accept_ray.mask;
     accept_side.root = accept_ray.tlas_root;
@@ -309,6 +320,21 @@ module xrt_intake
     shear_fp32[0] <= xf_to_fp(shear_xf[0]);
     shear_fp32[1] <= xf_to_fp(shear_xf[1]);
   end
+
+  // TIME COMPLEMENT
+  // The subtraction starts from the side pipe so that w0 lands at the
+  // allocate stage and needs no delay line of its own.
+  fp32_t w0_time;
+  fp32_t alloc_w0;
+
+  assign w0_time = side_pipe[W0_STAGE].ray_time;
+
+  xrt_fp_add u_w0 (
+      .clk(clk),
+      .a  (FP32_ONE),
+      .b  ({~w0_time[31], w0_time[30:0]}),
+      .y  (alloc_w0)
+  );
 
   // ALLOCATE
   // The group summaries always describe free_slots as it is now, because they
@@ -430,7 +456,9 @@ module xrt_intake
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
       world_wr.slot <= alloc_slot;
-      world_wr.rec  <= alloc_rec;
+      world_wr.rec <= alloc_rec;
+      world_wr.ray_time.ray_time <= alloc_side.ray_time;
+      world_wr.ray_time.w0 <= alloc_w0;
     end
   end
 
@@ -482,6 +510,17 @@ module xrt_intake
   // ASSERTIONS
   // The disable condition reads rst_n as data, which is harmless in checks.
   /* verilator lint_off SYNCASYNCNET */
+  initial begin
+    assert (W0_STAGE >= 0)
+    else $error("w0 adder longer than the intake pipeline");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !fp_is_nan(
+      alloc_w0
+  ) && !alloc_w0[31] && !fp_lt(
+      FP32_ONE, alloc_w0
+  ));
+
   slot_count_t free_total;
   logic [SLOT_BITS-1:0] alloc_bit;
   logic [SLOT_BITS-1:0] free_bit;

@@ -120,6 +120,11 @@ package xrt_pkg;
     return LINE_W'(child[NODE_LINE_W-1:0]);
   endfunction
 
+  // Kind bit of a type 3 reference: set for a whole-line motion record
+  function automatic logic ref_motion(child_ref_t child);
+    return child[29];
+  endfunction
+
   // Triangle count of a triangle leaf, 1..4
   function automatic logic [2:0] ref_tri_count(child_ref_t child);
     return {1'b0, child[29:28]} + 3'd1;
@@ -185,6 +190,13 @@ package xrt_pkg;
     fp32_t [11:0] matrix;  // row-major 3x4, element [4*row+column]
   } inst_t;
 
+  // Motion record: a static record with M0, then M1 and reserved bytes
+  typedef struct packed {
+    logic [127:0] reserved;
+    fp32_t [11:0] matrix1;  // row-major 3x4, as the static matrix
+    inst_t inst;
+  } motion_inst_t;
+
   typedef logic [LINE_BITS-1:0] line_data_t;
   typedef logic [BEAT_BITS-1:0] beat_data_t;
 
@@ -206,24 +218,29 @@ package xrt_pkg;
 
   // STATUS AND ERROR CODES
 
-  typedef enum logic [3:0] {
-    ST_HIT             = 4'd0,
-    ST_MISS            = 4'd1,
-    ST_BAD_ORIGIN      = 4'd2,
-    ST_BAD_DIRECTION   = 4'd3,
-    ST_ZERO_DIRECTION  = 4'd4,
-    ST_BAD_INTERVAL    = 4'd5,
-    ST_BAD_FLAGS       = 4'd6,
-    ST_MASK_ZERO       = 4'd7,
-    ST_VISIT_LIMIT     = 4'd8,
-    ST_WINDOW          = 4'd9,
-    ST_NESTED_INSTANCE = 4'd10,
-    ST_AXI_READ        = 4'd11,
-    ST_AXI_WRITE       = 4'd12,
-    ST_STACK_OVERFLOW  = 4'd13,
-    ST_BAD_MATRIX      = 4'd14,
-    ST_BAD_RESUME      = 4'd15
+  localparam int STATUS_W = 5;
+
+  typedef enum logic [STATUS_W-1:0] {
+    ST_HIT             = 5'd0,
+    ST_MISS            = 5'd1,
+    ST_BAD_ORIGIN      = 5'd2,
+    ST_BAD_DIRECTION   = 5'd3,
+    ST_ZERO_DIRECTION  = 5'd4,
+    ST_BAD_INTERVAL    = 5'd5,
+    ST_BAD_FLAGS       = 5'd6,
+    ST_MASK_ZERO       = 5'd7,
+    ST_VISIT_LIMIT     = 5'd8,
+    ST_WINDOW          = 5'd9,
+    ST_NESTED_INSTANCE = 5'd10,
+    ST_AXI_READ        = 5'd11,
+    ST_AXI_WRITE       = 5'd12,
+    ST_STACK_OVERFLOW  = 5'd13,
+    ST_BAD_MATRIX      = 5'd14,
+    ST_BAD_RESUME      = 5'd15,
+    ST_BAD_TIME        = 5'd16
   } status_e;
+
+  localparam int NUM_STATUS = 17;
 
   // TOP-LEVEL PAYLOADS
 
@@ -232,6 +249,7 @@ package xrt_pkg;
     fp32_t [2:0] dir;
     fp32_t tmin;
     fp32_t tmax;
+    fp32_t ray_time;  // 0..1, for motion instances
     ray_flags_t flags;
     logic [7:0] mask;
     child_ref_t tlas_root;
@@ -379,7 +397,8 @@ package xrt_pkg;
     fetch_kind_e kind;
     logic wide;  // node line in the wide format
     line_t line;
-    logic half;  // instance record in the upper 64 bytes
+    logic half;  // static instance record in the upper 64 bytes
+    logic motion;  // motion instance record, the whole line
     logic [1:0] tri_mask;  // live triangles of a triangle line
   } fetch_req_t;
 
@@ -399,6 +418,12 @@ package xrt_pkg;
     logic [7:0] mask;
     logic [7:0] inst_flags;  // zero in the world record
   } ray_rec_t;
+
+  // Ray time and its complement w0 = 1 - ray_time, kept with the world ray
+  typedef struct packed {
+    fp32_t ray_time;
+    fp32_t w0;
+  } ray_time_t;
 
   // Ray view handed to the pipes with a line
   typedef struct packed {
@@ -458,7 +483,10 @@ package xrt_pkg;
 
   typedef struct packed {
     slot_t slot;
-    inst_t inst;
+    inst_t inst;  // M0 of a motion record
+    logic motion;
+    fp32_t [11:0] matrix1;  // M1 of a motion record
+    ray_time_t ray_time;
     logic [INST_W-1:0] inst_id;
     fp32_t [2:0] origin;  // world ray
     fp32_t [2:0] dir;
@@ -486,6 +514,13 @@ package xrt_pkg;
     slot_t slot;
     ray_rec_t rec;
   } ray_wr_t;
+
+  // World record write from intake, with the ray's time
+  typedef struct packed {
+    slot_t slot;
+    ray_rec_t rec;
+    ray_time_t ray_time;
+  } world_wr_t;
 
   // New ray from intake to traversal control
   typedef struct packed {

@@ -9,7 +9,7 @@ module xrt_raystore
     input  logic      rst_n,
     // writers
     input  logic      world_wr_valid,
-    input  ray_wr_t   world_wr,
+    input  world_wr_t world_wr,
     input  logic      obj_wr_valid,
     input  ray_wr_t   obj_wr,
     input  logic      hit_wr_valid,
@@ -20,6 +20,7 @@ module xrt_raystore
     input  slot_t     rd_slot,
     input  mode_e     rd_mode,
     output pipe_ray_t rd_data,
+    output ray_time_t rd_time,         // TLAS reads only
     // return unit read
     input  logic      hit_rd_valid,
     input  slot_t     hit_rd_slot,
@@ -35,6 +36,7 @@ module xrt_raystore
   } best_t;
 
   ray_rec_t world_rd;
+  ray_time_t time_rd;
   ray_rec_t obj_rd;
   best_t best_rd;
   best_t best_wr;
@@ -55,6 +57,21 @@ module xrt_raystore
       .wen  (world_wr_valid),
       .waddr(world_wr.slot[INDEX_W-1:0]),
       .wdata(world_wr.rec)
+  );
+
+  // Time and w0 sit in a RAM of their own. A world word widened to 526 bits
+  // would take the same nine tile columns, and the object RAM keeps its width.
+  xrt_ram_1r1w #(
+      .WORDS(SLOTS),
+      .BITS ($bits(ray_time_t))
+  ) u_time_ram (
+      .clk  (clk),
+      .ren  (rd_valid && (rd_mode == MODE_TLAS)),
+      .raddr(rd_slot[INDEX_W-1:0]),
+      .rdata(time_rd),
+      .wen  (world_wr_valid),
+      .waddr(world_wr.slot[INDEX_W-1:0]),
+      .wdata(world_wr.ray_time)
   );
 
   xrt_ram_1r1w #(
@@ -117,6 +134,7 @@ module xrt_raystore
       rd_data.rec     <= (mode_q == MODE_BLAS) ? obj_rd : world_rd;
       rd_data.t_best  <= best_rd.t_best;
       rd_data.has_hit <= best_rd.has_hit;
+      rd_time         <= time_rd;
     end
   end
 

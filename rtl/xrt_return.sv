@@ -65,8 +65,10 @@ module xrt_return
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Error codes that end a ray, from intake or after a walk. BAD_MATRIX and
+  // BAD_RESUME are only logged and never reach a response.
   function automatic logic is_error(status_e status);
-    return status >= ST_BAD_ORIGIN && status <= ST_STACK_OVERFLOW;
+    return (status >= ST_BAD_ORIGIN && status <= ST_STACK_OVERFLOW) || status == ST_BAD_TIME;
   endfunction
 
   // Bit i is set when any bit below i is set. The decrement borrows up to the

@@ -39,6 +39,7 @@ module xrt_sched
     logic        wide;
     line_t       line;
     logic        half;
+    logic        motion;
     logic [1:0]  tri_mask;
   } entry_t;
 
@@ -61,6 +62,7 @@ module xrt_sched
     req.wide     = entry.wide;
     req.line     = entry.line;
     req.half     = entry.half;
+    req.motion   = entry.motion;
     req.tri_mask = entry.tri_mask;
     return req;
   endfunction
@@ -288,6 +290,7 @@ module xrt_sched
           wide: push.req.wide,
           line: push.req.line,
           half: push.req.half,
+          motion: push.req.motion,
           tri_mask: push.req.tri_mask
       };
 

@@ -47,7 +47,7 @@ module xrt_top
   // INTAKE
 
   logic world_wr_valid;
-  ray_wr_t world_wr;
+  world_wr_t world_wr;
   logic new_valid;
   logic new_ready;
   new_ray_t new_ray;
@@ -109,6 +109,7 @@ module xrt_top
   slot_t ray_rd_slot;
   mode_e ray_rd_mode;
   pipe_ray_t ray_rd_data;
+  ray_time_t ray_rd_time;
   logic box_in_valid;
   box_in_t box_in;
   logic box_credit;
@@ -147,6 +148,7 @@ module xrt_top
       .ray_rd_slot   (ray_rd_slot),
       .ray_rd_mode   (ray_rd_mode),
       .ray_rd_data   (ray_rd_data),
+      .ray_rd_time   (ray_rd_time),
       .box_valid     (box_in_valid),
       .box_in        (box_in),
       .box_credit    (box_credit),
@@ -413,6 +415,7 @@ module xrt_top
       .rd_slot       (ray_rd_slot),
       .rd_mode       (ray_rd_mode),
       .rd_data       (ray_rd_data),
+      .rd_time       (ray_rd_time),
       .hit_rd_valid  (hit_rd_valid),
       .hit_rd_slot   (hit_rd_slot),
       .hit_rd_data   (hit_rd_data)

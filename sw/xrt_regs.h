@@ -12,6 +12,7 @@
 #define XRT_STATUS_SLOTS_MASK   (0x1FFu << XRT_STATUS_SLOTS_SHIFT)
 
 #define XRT_VERSION             0x008u
+#define XRT_VERSION_VALUE       0x00010002u /* release 1.2 */
 
 #define XRT_WINDOW_BASE_LO      0x010u
 #define XRT_WINDOW_BASE_HI      0x014u
@@ -25,15 +26,17 @@
 #define XRT_IRQ_STATUS          0x034u
 #define XRT_IRQ_LOG             (1u << 0)
 
-/* Saturating event counters, one per status code 2 to 15 */
-#define XRT_ERR_COUNT(code)     (0x040u + 4u * (code))
+/* Saturating event counters, one per status code 2 to 16 */
+#define XRT_ERR_COUNT_TIME      0x090u
+#define XRT_ERR_COUNT(code) \
+    ((code) == XRT_ST_BAD_TIME ? XRT_ERR_COUNT_TIME : 0x040u + 4u * (code))
 
 #define XRT_LOG_STATUS          0x080u
 #define XRT_LOG_ENTRIES_MASK    0x3Fu
 #define XRT_LOG_DROPPED_SHIFT   16
 #define XRT_LOG_HEAD0           0x084u
 #define XRT_LOG_HEAD0_VALID     (1u << 31)
-#define XRT_LOG_HEAD0_CODE(w)   (((w) >> 24) & 0xFu)
+#define XRT_LOG_HEAD0_CODE(w)   (((w) >> 24) & 0x1Fu)
 #define XRT_LOG_HEAD0_SLOT(w)   (((w) >> 16) & 0xFFu)
 #define XRT_LOG_HEAD0_TAG(w)    ((w) & 0xFFFFu)
 #define XRT_LOG_HEAD1           0x088u /* reading pops the head entry */
@@ -64,7 +67,8 @@ enum xrt_status {
     XRT_ST_AXI_WRITE = 12,
     XRT_ST_STACK_OVERFLOW = 13,
     XRT_ST_BAD_MATRIX = 14,
-    XRT_ST_BAD_RESUME = 15
+    XRT_ST_BAD_RESUME = 15,
+    XRT_ST_BAD_TIME = 16
 };
 
 #endif

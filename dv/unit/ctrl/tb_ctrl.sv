@@ -5,6 +5,9 @@ module tb_ctrl;
   localparam xrt_cfg_t CFG = XRT_CFG_DEFAULT;
   localparam int LOG_DEPTH = 32;  // error log entries in the register map
   localparam int NUM_PERF = 8;
+  localparam int NUM_CODES = 17;
+  localparam int CODE_BAD_TIME = 16;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
 
   // REGISTER MAP
 
@@ -24,7 +27,9 @@ module tb_ctrl;
   localparam logic [11:0] LOG_STATUS = 12'h080;
   localparam logic [11:0] LOG_HEAD0 = 12'h084;
   localparam logic [11:0] LOG_HEAD1 = 12'h088;
+  localparam logic [11:0] ERR_COUNT_TIME = 12'h090;
   localparam logic [11:0] PERF = 12'h0C0;
+  localparam logic [11:0] GAP_ADDRESSES[4] = '{12'h08C, 12'h094, 12'h098, 12'h0BC};
 
   logic [11:0] mapped[$];
 
@@ -44,7 +49,8 @@ module tb_ctrl;
         IRQ_STATUS,
         LOG_STATUS,
         LOG_HEAD0,
-        LOG_HEAD1
+        LOG_HEAD1,
+        ERR_COUNT_TIME
     };
     for (int c = 0; c < 16; c++) mapped.push_back(ERR_COUNT + 12'(4 * c));
     for (int p = 0; p < NUM_PERF; p++) mapped.push_back(PERF + 12'(4 * p));
@@ -107,7 +113,7 @@ module tb_ctrl;
   bit m_enable;
   logic [31:0] m_rw[logic [11:0]];  // read values of the read-write registers
   bit m_irq_enable;
-  longint unsigned m_err_count[16];
+  longint unsigned m_err_count[NUM_CODES];
   int unsigned m_perf[NUM_PERF];
   int unsigned m_dropped;
   err_event_t m_log[$];
@@ -134,6 +140,14 @@ module tb_ctrl;
   function automatic bit is_mapped(logic [11:0] addr);
     foreach (mapped[i]) if (mapped[i] == addr) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // Code of an error counter address, or -1
+  function automatic int counter_code(logic [11:0] addr);
+    if (addr == ERR_COUNT_TIME) return CODE_BAD_TIME;
+    if (addr >= ERR_COUNT && addr < ERR_COUNT + 64 && addr[1:0] == 2'b00)
+      return (int'(addr) - int'(ERR_COUNT)) / 4;
+    return -1;
   endfunction
 
   function automatic bit is_idle_only(logic [11:0] addr);
@@ -173,19 +187,19 @@ module tb_ctrl;
   function automatic logic [31:0] model_read(logic [11:0] addr);
     if (!is_mapped(addr)) return '0;
     if (rw_mask(addr) != 0) return m_rw[addr];
-    if (addr >= ERR_COUNT && addr < ERR_COUNT + 64) begin
-      int code = (int'(addr) - int'(ERR_COUNT)) / 4;
+    if (counter_code(addr) >= 0) begin
+      int code = counter_code(addr);
       return code < 2 ? 32'd0 : 32'(m_err_count[code]);
     end
     if (addr >= PERF && addr < PERF + 32) return m_perf[(int'(addr)-int'(PERF))/4];
     case (addr)
       STATUS: return {7'b0, slots_in_use, 15'b0, idle};
-      VERSION: return 32'h0001_0001;
+      VERSION: return VERSION_VALUE;
       IRQ_STATUS: return {31'b0, m_log.size() != 0};
       LOG_STATUS: return {16'(m_dropped), 10'b0, 6'(m_log.size())};
       LOG_HEAD0:
       return m_log.size() == 0 ? 32'd0 :
-          {1'b1, 3'b0, 4'(m_log[0].code), m_log[0].slot, m_log[0].tag};
+          {1'b1, 2'b0, 5'(m_log[0].code), m_log[0].slot, m_log[0].tag};
       LOG_HEAD1: return m_log.size() == 0 ? 32'd0 : m_log[0].info;
       default: return '0;
     endcase
@@ -213,9 +227,8 @@ module tb_ctrl;
 
     if (setup) begin
       m_exp_rdata = apb_req.pwrite ? 32'd0 : model_read(addr);
-      m_exp_err = !is_mapped(addr) ||
-          (apb_req.pwrite && (!idle || ray_accept) &&
-           (is_idle_only(addr) || (addr == CTRL && strb[0] && data[1])));
+      m_exp_err = !is_mapped(addr) || (apb_req.pwrite && (!idle || ray_accept) && (
+                                       is_idle_only(addr) || (addr == CTRL && strb[0] && data[1])));
       m_pop_ok = !apb_req.pwrite && addr == LOG_HEAD1 && m_log.size() != 0;
     end
 
@@ -228,8 +241,7 @@ module tb_ctrl;
         if (addr == CTRL) m_enable = m_rw[CTRL][0];
         if (addr == IRQ_ENABLE) m_irq_enable = m_rw[IRQ_ENABLE][0];
       end
-      if (addr >= ERR_COUNT && addr < ERR_COUNT + 64)
-        m_err_count[(int'(addr)-int'(ERR_COUNT))/4] = 0;
+      if (counter_code(addr) >= 0) m_err_count[counter_code(addr)] = 0;
       if (addr >= PERF && addr < PERF + 32) m_perf[(int'(addr)-int'(PERF))/4] = 0;
       if (addr == LOG_STATUS) m_dropped = 0;
     end
@@ -348,14 +360,20 @@ module tb_ctrl;
   int perf_percent = 0;
   int busy_percent = 0;
   int accept_percent = 0;
+  int event_code = -1;  // every event has this code when set
+  err_event_t inject[$];  // single events on port 0, one a cycle, ahead of random ones
 
   always @(negedge clk) begin
     for (int i = 0; i < 3; i++) begin
       err_valid[i] = ($urandom % 100) < event_percent;
-      err[i].code  = status_e'(2 + $urandom % 14);
+      err[i].code  = status_e'(event_code >= 0 ? event_code : 2 + $urandom % (NUM_CODES - 2));
       err[i].slot  = 8'($urandom);
       err[i].tag   = 16'($urandom);
       err[i].info  = $urandom;
+    end
+    if (inject.size() != 0) begin
+      err_valid = 3'b001;
+      err[0] = inject.pop_front();
     end
     perf = 7'($urandom) & {7{($urandom % 100) < perf_percent}};
     idle = ($urandom % 100) >= busy_percent;
@@ -375,7 +393,7 @@ module tb_ctrl;
     apb_read(CTRL, rdata);
     check(rdata == 32'h1, "CTRL reset value");
     apb_read(VERSION, rdata);
-    check(rdata == 32'h0001_0001, "VERSION value");
+    check(rdata == 32'h0001_0002, "VERSION value");
     apb_read(VISIT_LIMIT, rdata);
     check(rdata == 32'd4096, "VISIT_LIMIT reset value");
     foreach (mapped[i]) begin
@@ -419,6 +437,16 @@ module tb_ctrl;
     apb_read(12'h001, rdata);
     apb_read(12'h00C, rdata);
     apb_read(12'h02C, rdata);
+
+    // the gaps around ERR_COUNT_TIME
+    foreach (GAP_ADDRESSES[i]) begin
+      bit slverr;
+      apb_xfer(1'b0, GAP_ADDRESSES[i], '0, '0, rdata, slverr);
+      check(slverr && rdata == 32'd0, $sformatf("%03h is unmapped", GAP_ADDRESSES[i]));
+      apb_xfer(1'b1, GAP_ADDRESSES[i], 32'hFFFF_FFFF, 4'hF, rdata, slverr);
+      check(slverr, $sformatf("write to %03h is refused", GAP_ADDRESSES[i]));
+    end
+    apb_read(12'h091, rdata);
   endtask
 
   task automatic idle_hold(input bit value);
@@ -459,7 +487,7 @@ module tb_ctrl;
     end
 
     // idle, but a ray is accepted in the setup cycle
-    busy_percent = 0;
+    busy_percent   = 0;
     accept_percent = 50;
     repeat (100) begin
       logic [11:0] addr = mapped[$urandom%mapped.size()];
@@ -551,11 +579,71 @@ module tb_ctrl;
     read_all();
   endtask
 
+  // Counter and log entry of BAD_TIME, with expected values written out here
+  // rather than taken from the model.
+  task automatic test_time_code();
+    logic [31:0] rdata;
+    bit slverr;
+    err_event_t first;
+    $display("BAD_TIME counter and log entry");
+    event_percent = 0;
+    cycles(2);
+    while (m_log.size() != 0) apb_read(LOG_HEAD1, rdata);
+    apb_write(ERR_COUNT_TIME, 32'h0);
+    apb_write(ERR_COUNT + 12'(4 * 15), 32'h0);
+    apb_write(LOG_STATUS, 32'h0);
+
+    for (int n = 0; n < 5; n++) begin
+      err_event_t entry;
+      entry.code = status_e'(CODE_BAD_TIME);
+      entry.slot = 8'(n);
+      entry.tag  = 16'hA500 + 16'(n);
+      entry.info = 32'h0;
+      inject.push_back(entry);
+    end
+    first = inject[0];
+    cycles(8);
+    apb_read(ERR_COUNT_TIME, rdata);
+    check(rdata == 32'd5, $sformatf("ERR_COUNT_TIME %0d after five events", rdata));
+    apb_read(ERR_COUNT + 12'(4 * 15), rdata);
+    check(rdata == 32'd0, "BAD_TIME counted as BAD_RESUME");
+    apb_read(ERR_COUNT, rdata);
+    check(rdata == 32'd0, "BAD_TIME counted at code 0");
+    apb_read(LOG_STATUS, rdata);
+    check(rdata == 32'd5, "five BAD_TIME entries in the log");
+    apb_read(LOG_HEAD0, rdata);
+    check(rdata == {1'b1, 2'b00, 5'd16, first.slot, first.tag}, $sformatf(
+          "LOG_HEAD0 %08h with code 16", rdata));
+    check(rdata[28:24] == 5'd16, "code field of LOG_HEAD0");
+
+    // a write clears it whatever the strobes, a write to a neighbour does not
+    apb_write(LOG_STATUS, 32'h0);
+    apb_write(ERR_COUNT + 12'(4 * 15), 32'h0);
+    apb_read(ERR_COUNT_TIME, rdata);
+    check(rdata == 32'd5, "ERR_COUNT_TIME cleared by another address");
+    apb_xfer(1'b1, ERR_COUNT_TIME, 32'h1234_5678, 4'h0, rdata, slverr);
+    check(!slverr, "ERR_COUNT_TIME write refused");
+    apb_read(ERR_COUNT_TIME, rdata);
+    check(rdata == 32'd0, "ERR_COUNT_TIME not cleared by a write");
+
+    // three events a cycle of code 16 alone
+    event_code = CODE_BAD_TIME;
+    event_percent = 100;
+    cycles(10);
+    event_percent = 0;
+    event_code = -1;
+    cycles(2);
+    apb_read(ERR_COUNT_TIME, rdata);
+    check(rdata >= 32'd27 && rdata <= 32'd33, $sformatf(
+          "ERR_COUNT_TIME %0d after about ten cycles of three events", rdata));
+    while (m_log.size() != 0) apb_read(LOG_HEAD1, rdata);
+  endtask
+
   task automatic test_saturation();
     logic [31:0] rdata;
     $display("counter saturation");
     // Preload counters near their limit, in the DUT and the model alike.
-    for (int c = 2; c < 16; c++) begin
+    for (int c = 2; c < NUM_CODES; c++) begin
       @(negedge clk);
       dut.err_count_q[c-2] = 32'hFFFF_FFF8 + 32'(c % 4);
       m_err_count[c] = 64'hFFFF_FFF8 + 64'(c % 4);
@@ -564,12 +652,15 @@ module tb_ctrl;
     cycles(100);
     event_percent = 0;
     read_all();
-    for (int c = 2; c < 16; c++) begin
-      apb_read(ERR_COUNT + 12'(4 * c), rdata);
+    for (int c = 2; c < NUM_CODES; c++) begin
+      apb_read(c == CODE_BAD_TIME ? ERR_COUNT_TIME : ERR_COUNT + 12'(4 * c), rdata);
       check(rdata == 32'hFFFF_FFFF, $sformatf("ERR_COUNT[%0d] saturated", c));
     end
     apb_write(ERR_COUNT + 12'(4 * 9), 32'h0);
     apb_read(ERR_COUNT + 12'(4 * 9), rdata);
+    apb_write(ERR_COUNT_TIME, 32'h0);
+    apb_read(ERR_COUNT_TIME, rdata);
+    check(rdata == 32'd0, "ERR_COUNT_TIME cleared after saturation");
     // dropped count saturates at 16 bits
     event_percent = 100;
     cycles(22000);
@@ -596,9 +687,9 @@ module tb_ctrl;
   task automatic test_traffic();
     logic [31:0] rdata;
     $display("random traffic");
-    event_percent = 10;
-    perf_percent  = 50;
-    busy_percent  = 30;
+    event_percent  = 10;
+    perf_percent   = 50;
+    busy_percent   = 30;
     accept_percent = 10;
     repeat (2000) begin
       logic [11:0] addr = mapped[$urandom%mapped.size()];
@@ -667,6 +758,7 @@ module tb_ctrl;
     test_idle_only();
     test_window_lines();
     test_log();
+    test_time_code();
     test_perf();
     test_saturation();
     test_traffic();

@@ -21,7 +21,8 @@ enum {
   ST_ZERO_DIRECTION = 4,
   ST_BAD_INTERVAL = 5,
   ST_BAD_FLAGS = 6,
-  ST_MASK_ZERO = 7
+  ST_MASK_ZERO = 7,
+  ST_BAD_TIME = 16
 };
 
 typedef struct {
@@ -29,6 +30,7 @@ typedef struct {
   uint32_t dir[AXES];
   uint32_t tmin;
   uint32_t tmax;
+  uint32_t time;
   uint32_t flags;
   uint32_t mask;
   uint32_t root;
@@ -39,6 +41,7 @@ typedef struct {
   int kx, ky, kz;
   uint32_t shear_x, shear_y;
   xf_t shear_z;
+  uint32_t w0;
 } ray_case_t;
 
 static ray_case_t ring[RING];
@@ -63,6 +66,7 @@ void intake_seed(uint64_t seed) { rng_state = seed ? seed : 1; }
 #define POS_INF 0x7F800000u
 #define NEG_INF 0xFF800000u
 #define NEG_ZERO 0x80000000u
+#define ONE 0x3F800000u
 
 static uint32_t random_nan(void) { return 0x7F800000u | (1u + below(0x7FFFFF)) | (rng32() & 0x80000000u); }
 
@@ -100,6 +104,11 @@ static int flags_bad(uint32_t flags) {
 
 static int not_finite(uint32_t a) { return fp_is_nan(a) || fp_is_inf(a); }
 
+static int time_bad(uint32_t time) {
+  float t = fp_value(time);
+  return isnan(t) || t < 0.0f || t > 1.0f;
+}
+
 static void reference(ray_case_t *k) {
   uint32_t magnitude[AXES];
   int swap;
@@ -115,12 +124,16 @@ static void reference(ray_case_t *k) {
     k->status = ST_BAD_INTERVAL;
   } else if (flags_bad(k->flags)) {
     k->status = ST_BAD_FLAGS;
+  } else if (time_bad(k->time)) {
+    k->status = ST_BAD_TIME;
   } else if ((k->mask & 0xFF) == 0) {
     k->status = ST_MASK_ZERO;
   } else {
     k->status = ST_MISS;
   }
   if (k->status != ST_MISS) return;
+
+  k->w0 = fp_bits(1.0f - fp_value(k->time));
 
   for (int a = 0; a < AXES; a++) {
     k->rcp[a] = xf_rcp(k->dir[a]);
@@ -144,6 +157,33 @@ static void reference(ray_case_t *k) {
 }
 
 // STIMULUS
+// Times in [0, 1], with both ends, -0, subnormals and values next to 1
+static uint32_t good_time(void) {
+  switch (below(10)) {
+    case 0: return 0;
+    case 1: return NEG_ZERO;
+    case 2: return ONE;
+    case 3: return ONE - 1u - below(4);
+    case 4: return 1u + below(0x7FFFFF);
+    case 5: return fp_bits(0.5f);
+    case 6: return below(ONE + 1u);
+    default: return fp_bits((float)fabs(symmetric()));
+  }
+}
+
+// Times that BAD_TIME refuses
+static uint32_t bad_time(void) {
+  switch (below(7)) {
+    case 0: return random_nan();
+    case 1: return POS_INF;
+    case 2: return NEG_INF;
+    case 3: return ONE + 1u + below(8);
+    case 4: return NEG_ZERO | (1u + below(0x7FFFFF));
+    case 5: return fp_bits(-(float)fabs(symmetric()) - 1e-30f);
+    default: return (ONE + 1u + below(0x7F800000u - ONE - 1u)) | (rng32() & 0x80000000u);
+  }
+}
+
 static uint32_t good_flags(void) {
   static const uint32_t choices[] = {0x000, 0x001, 0x002, 0x004, 0x008, 0x010, 0x020, 0x040,
                                      0x080, 0x100, 0x105, 0x10C, 0x0A4, 0x14A, 0x021, 0x084};
@@ -159,6 +199,7 @@ static ray_case_t *new_case(void) {
   }
   k->tmin = 0;
   k->tmax = POS_INF;
+  k->time = good_time();
   k->flags = good_flags();
   k->mask = 1u + below(255);
   k->root = rng32();
@@ -224,12 +265,13 @@ int intake_make_random(void) {
     default: break;
   }
   if (below(4) == 0) k->flags = rng32() & (below(2) ? 0x1FF : 0xFFFF);
+  if (below(6) == 0) k->time = bad_time();
   if (below(6) == 0) k->mask = 0;
   return finish(k);
 }
 
 // Vectors for each screening rule and for the order of precedence
-#define DIRECTED_RAYS 36
+#define DIRECTED_RAYS 60
 
 int intake_directed_count(void) { return DIRECTED_RAYS; }
 
@@ -295,6 +337,32 @@ int intake_make_directed(int index) {
       break;
     case 33: k->origin[1] = fp_bits(-FLT_MAX); k->tmax = fp_bits(FLT_MAX); break;
     case 34: k->origin[0] = NEG_INF; k->dir[1] = 0x7FC00000u; break;
+    // time screening
+    case 36: k->time = 0x7FC00000u; break;
+    case 37: k->time = 0xFFC00000u; break;
+    case 38: k->time = 0x7F800001u; break;
+    case 39: k->time = POS_INF; break;
+    case 40: k->time = NEG_INF; break;
+    case 41: k->time = NEG_ZERO; break;     // good, w0 = 1
+    case 42: k->time = 0; break;            // good, w0 = 1
+    case 43: k->time = ONE; break;          // good, w0 = +0
+    case 44: k->time = ONE + 1u; break;     // next float above 1
+    case 45: k->time = 0x80000001u; break;  // largest float below 0
+    case 46: k->time = 0x00000001u; break;  // good
+    case 47: k->time = ONE - 1u; break;     // good, largest float below 1
+    case 48: k->time = 0x33000000u; break;  // good, w0 a tie, rounds up to 1
+    // time against the other codes
+    case 49: k->origin[1] = 0xFFC00000u; k->time = 0x7FC00000u; break;
+    case 50: k->dir[2] = NEG_INF; k->time = POS_INF; break;
+    case 51: k->dir[0] = 0; k->dir[1] = NEG_ZERO; k->dir[2] = 0; k->time = NEG_INF; break;
+    case 52: k->tmin = fp_bits(-1.0f); k->time = ONE + 1u; k->mask = 0; break;
+    case 53: k->flags = 0x0003; k->time = 0x80000001u; break;
+    case 54: k->flags = 0x8000; k->time = 0x7F800001u; k->mask = 0; break;
+    case 55: k->time = fp_bits(2.0f); k->mask = 0; break;  // BAD_TIME before MASK_ZERO
+    case 56: k->time = NEG_ZERO; k->mask = 0; break;       // -0 passes, MASK_ZERO
+    case 57: k->time = ONE; k->flags = 0x0180; break;      // good time, BAD_FLAGS
+    case 58: k->time = 0x33C00000u; break;  // good, w0 a tie, rounds down to even
+    case 59: k->time = 0x33800001u; break;  // good, w0 rounded by the sticky bit
     default: k->dir[0] = fp_bits(1.0f); k->dir[1] = fp_bits(0.0f); k->dir[2] = NEG_ZERO; break;
   }
   return finish(k);
@@ -307,6 +375,8 @@ uint32_t ray_origin(int id, int a) { return at(id)->origin[a]; }
 uint32_t ray_dir(int id, int a) { return at(id)->dir[a]; }
 uint32_t ray_tmin(int id) { return at(id)->tmin; }
 uint32_t ray_tmax(int id) { return at(id)->tmax; }
+uint32_t ray_time(int id) { return at(id)->time; }
+uint32_t ray_w0(int id) { return at(id)->w0; }
 uint32_t ray_flags(int id) { return at(id)->flags; }
 uint32_t ray_mask(int id) { return at(id)->mask; }
 uint32_t ray_root(int id) { return at(id)->root; }

@@ -20,6 +20,8 @@ module tb_intake #(
   );
   import "DPI-C" function int unsigned ray_tmin(int id);
   import "DPI-C" function int unsigned ray_tmax(int id);
+  import "DPI-C" function int unsigned ray_time(int id);
+  import "DPI-C" function int unsigned ray_w0(int id);
   import "DPI-C" function int unsigned ray_flags(int id);
   import "DPI-C" function int unsigned ray_mask(int id);
   import "DPI-C" function int unsigned ray_root(int id);
@@ -50,7 +52,7 @@ module tb_intake #(
   ray_req_t ray;
   logic enable;
   logic world_wr_valid;
-  ray_wr_t world_wr;
+  world_wr_t world_wr;
   logic new_valid;
   logic new_ready;
   new_ray_t new_ray;
@@ -106,6 +108,7 @@ module tb_intake #(
   slot_t pending_free_slot;
   int unsigned accepted_total;
   int unsigned perf_total;
+  int unsigned time_retired;
   longint unsigned cycle_count;
   longint unsigned accept_cycle;
 
@@ -251,6 +254,21 @@ module tb_intake #(
       fail($sformatf("ray %0d tmin, flags, mask or instance flags differ", id));
       ok = 1'b0;
     end
+    if (world_wr.ray_time.ray_time !== ray_time(id) || world_wr.ray_time.w0 !== ray_w0(id)) begin
+      fail($sformatf(
+           "ray %0d time %h w0 %h, expected time %h w0 %h",
+           id,
+           world_wr.ray_time.ray_time,
+           world_wr.ray_time.w0,
+           ray_time(
+               id
+           ),
+           ray_w0(
+               id
+           )
+           ));
+      ok = 1'b0;
+    end
     if (ok) begin
       passed++;
     end
@@ -320,6 +338,9 @@ module tb_intake #(
     end else begin
       passed++;
     end
+    if (retire.status == ST_BAD_TIME) begin
+      time_retired++;
+    end
   endtask
 
   // MONITOR
@@ -385,6 +406,7 @@ module tb_intake #(
     end
     value.tmin = ray_tmin(id);
     value.tmax = ray_tmax(id);
+    value.ray_time = ray_time(id);
     value.flags = ray_flags_t'(ray_flags(id));
     value.mask = 8'(ray_mask(id));
     value.tlas_root = ray_root(id);
@@ -499,6 +521,7 @@ module tb_intake #(
     cycle_count = 0;
     accepted_total = 0;
     perf_total = 0;
+    time_retired = 0;
     rst_n = 1'b0;
     enable = 1'b1;
     ray_valid = 1'b0;
@@ -604,7 +627,11 @@ module tb_intake #(
       fail($sformatf("perf_accepted counted %0d of %0d rays", perf_total, accepted_total));
     end
 
-    $display("intake: %0d passed, %0d failed", passed, failed);
+    if (time_retired == 0) begin
+      fail("no ray was retired with BAD_TIME");
+    end
+
+    $display("intake: %0d passed, %0d failed, %0d BAD_TIME", passed, failed, time_retired);
     if (failed != 0) begin
       $fatal(1, "intake mismatches");
     end

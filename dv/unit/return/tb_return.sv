@@ -150,6 +150,8 @@ module tb_return;
   longint seen_candidates;
   longint seen_finals;
   longint seen_retires;
+  longint seen_time_retires;  // BAD_TIME responses
+  longint seen_time_events;  // BAD_TIME log entries
   longint seen_good_resumes;
   longint seen_bad_resumes;
   longint seen_early_resumes;
@@ -178,8 +180,15 @@ module tb_return;
     perf_pulses = 0;
   endfunction
 
+  // Codes that end a ray and are logged with its final response
   function automatic logic is_error(status_e status);
-    return status >= ST_BAD_ORIGIN && status <= ST_STACK_OVERFLOW;
+    return (status >= ST_BAD_ORIGIN && status <= ST_STACK_OVERFLOW) || status == ST_BAD_TIME;
+  endfunction
+
+  // Code of a ray retired at intake
+  function automatic status_e intake_code();
+    if ($urandom_range(6) == 0) return ST_BAD_TIME;
+    return status_e'($urandom_range(ST_BAD_ORIGIN, ST_MASK_ZERO));
   endfunction
 
   function automatic void expect_event(status_e code, slot_t slot, tag_t tag, logic [31:0] info);
@@ -231,6 +240,7 @@ module tb_return;
       check(r.handle == '0, "retired ray with a nonzero handle");
       check(!r.hit && r.fields == zero_hit, "retired ray with hit fields");
       expect_event(retire_expect[r.tag], '0, r.tag, '0);
+      if (r.status == ST_BAD_TIME) seen_time_retires++;
       retire_expect.delete(r.tag);
       seen_retires++;
       return;
@@ -318,6 +328,7 @@ module tb_return;
     end
     event_expect.delete(index);
     event_time.delete(index);
+    if (e.code == ST_BAD_TIME) seen_time_events++;
     if (e.code == ST_BAD_RESUME) begin
       if (int'(e.slot) < SLOTS) unresolved[e.slot]--;
       resolve_resume(1'b0);
@@ -647,7 +658,7 @@ module tb_return;
       retire_valid = !draining && $urandom_range(99) < retire_percent;
       if (retire_valid) begin
         retire.tag = next_tag++;
-        retire.status = status_e'($urandom_range(ST_BAD_ORIGIN, ST_MASK_ZERO));
+        retire.status = intake_code();
       end
     end
     if (!resume_valid || resume_taken) begin
@@ -676,7 +687,7 @@ module tb_return;
     if (!retire_valid || retire_taken) begin
       retire_valid = 1'b1;
       retire.tag = next_tag++;
-      retire.status = status_e'($urandom_range(ST_BAD_ORIGIN, ST_MASK_ZERO));
+      retire.status = intake_code();
     end
   endtask
 
@@ -775,6 +786,65 @@ module tb_return;
     check(resume_line.size() == 0, "stream resumes not passed on or logged");
   endtask
 
+  // BAD_TIME RETIREMENT
+
+  // One BAD_TIME retirement on a quiet unit, with the response and the log
+  // entry checked here field by field as well as by the monitor.
+  task automatic time_retirement();
+    localparam int WAIT_LIMIT = 50;
+    tag_t tag;
+    bit   answered;
+    bit   logged;
+    int   cycles;
+    hit_t zero_hit;
+    zero_hit = '0;
+    drive_idle();
+    resp_ready = 1'b1;
+    cmd_ready = 1'b1;
+    tag = next_tag++;
+    @(negedge clk);
+    retire_valid = 1'b1;
+    retire.tag = tag;
+    retire.status = ST_BAD_TIME;
+    answered = 1'b0;
+    logged = 1'b0;
+    cycles = 0;
+    while (!(answered && logged) && cycles < WAIT_LIMIT) begin
+      @(posedge clk);
+      #1;
+      if (resp_valid && resp_ready) begin
+        check(
+            resp.kind == RESP_FINAL && resp.tag == tag && resp.status == status_e'(5'd16) &&
+                  resp.handle == '0 && !resp.hit && resp.fields == zero_hit,
+            $sformatf(
+            "BAD_TIME response kind %0d tag %h status %0d hit %0d",
+            resp.kind,
+            resp.tag,
+            resp.status,
+            resp.hit
+            ));
+        answered = 1'b1;
+      end
+      if (err_valid) begin
+        check(err.code == status_e'(5'd16) && err.slot == '0 && err.tag == tag && err.info == '0,
+              $sformatf(
+              "BAD_TIME log entry code %0d slot %0d tag %h info %h",
+              err.code,
+              err.slot,
+              err.tag,
+              err.info
+              ));
+        logged = 1'b1;
+      end
+      @(negedge clk);
+      if (retire_taken) retire_valid = 1'b0;
+      cycles++;
+    end
+    retire_valid = 1'b0;
+    check(answered && logged, $sformatf(
+          "BAD_TIME retirement: response %0d, log entry %0d", answered, logged));
+  endtask
+
   // TEST SEQUENCE
 
   // Every ray ends, and every slot comes back.
@@ -859,6 +929,8 @@ module tb_return;
     end
 
     drain();
+    time_retirement();
+    drain();
     drop_under_error_stream();
     drain();
     for (int s = 0; s < SLOTS; s++) begin
@@ -872,9 +944,11 @@ module tb_return;
              seen_early_resumes);
     $display("frees %0d, busy holds %0d, stalls %0d, fairness windows %0d, dropped waits %0d",
              seen_frees, seen_busy_holds, seen_stalls, seen_fairness_checks, seen_drop_waits);
+    $display("BAD_TIME retires %0d, log entries %0d", seen_time_retires, seen_time_events);
     if (errors != 0 || seen_candidates < 1000 || seen_finals < 1000 || seen_retires < 200 ||
         seen_good_resumes < 500 || seen_bad_resumes < 200 || seen_early_resumes < 20 ||
-        seen_busy_holds < 100 || seen_fairness_checks < 1000) begin
+        seen_busy_holds < 100 || seen_fairness_checks < 1000 || seen_time_retires < 20 ||
+        seen_time_events < 20) begin
       $fatal(1, "FAIL: %0d errors or too little traffic", errors);
     end
     $display("PASS");
