@@ -13,10 +13,11 @@
 
 /* TRACES */
 
-enum { K_TLAS, K_INST, K_BLAS, K_TRI, KINDS };
+enum { K_TLAS, K_INST, K_BLAS, K_TRI, K_MOTION, KINDS };
 enum { C_FIRST, C_EVICTED, C_RESUME, C_OTHER, CAUSES };
 
-static const char *kind_name[KINDS] = {"TLAS node", "instance record", "BLAS node", "triangle line"};
+static const char *kind_name[KINDS] = {"TLAS node", "instance record", "BLAS node", "triangle line",
+                                       "motion record"};
 static const char *cause_name[CAUSES] = {"first reference", "after eviction", "after resume",
                                          "other"};
 
@@ -49,7 +50,9 @@ static void on_visit(void *context, int kind, uint32_t line, int reread)
   a->line = line;
   a->half = 0;
   a->reread = (uint8_t)reread;
-  if (kind == XRT_VISIT_XFORM) {
+  if (kind == XRT_VISIT_XFORM && (v->walk->next_ref & XRT_INST_MOTION)) {
+    a->kind = K_MOTION;
+  } else if (kind == XRT_VISIT_XFORM) {
     a->kind = K_INST;
     a->half = v->walk->next_ref & 1;
   } else if (kind == XRT_VISIT_TRI) {
@@ -73,6 +76,8 @@ typedef struct {
   int front_end;     /* deliveries share the S2 slot with hits */
   int record_urgent; /* a record's deliveries go ahead of hits at once */
   int s1_fix;        /* a miss in S1 goes ahead beside an urgent delivery */
+  int strict_merge;  /* a read is shared only by lookups of its own kind and bytes */
+  int motion_install; /* motion records installed as whole lines */
 } policy_t;
 
 static int parse_install(const char *text, int *out)
@@ -182,6 +187,8 @@ static void install(cache_t *c, const policy_t *p, uint32_t line, int kind, int 
   int mode = INSTALL_MRU;
   if (kind == K_INST)
     mode = p->inst_install;
+  else if (kind == K_MOTION)
+    mode = p->motion_install ? INSTALL_MRU : INSTALL_NONE;
   else if (kind == K_TLAS && info[line].is_leaf_node)
     mode = p->leaf_install;
   if (mode == INSTALL_NONE) {
@@ -333,6 +340,16 @@ static void timeline_grow(timeline_t *t, long need)
   t->size = size;
 }
 
+/* Kind of a read for sharing: 0 a line, 1 and 2 a record half, 3 a motion record */
+static int read_class(const policy_t *p, int kind, int halves)
+{
+  if (kind == K_MOTION)
+    return 3;
+  if (kind == K_INST && p->inst_half)
+    return halves;
+  return 0;
+}
+
 /* MAIN */
 
 static void usage(void)
@@ -350,12 +367,15 @@ static void usage(void)
           "                        loop runs from S2 to the ray's next ready\n"
           "  --record-urgent       with --front-end, a record's deliveries go ahead of hits at once\n"
           "                        and hold S1; other deliveries do so after four cycles\n"
-          "  --s1-fix              with --front-end, a miss in S1 goes ahead beside an urgent delivery\n");
+          "  --s1-fix              with --front-end, a miss in S1 goes ahead beside an urgent delivery\n"
+          "  --strict-merge        a read is shared only by lookups of the same kind and bytes: a\n"
+          "                        record half, a motion record or a node or triangle line\n"
+          "  --motion-install      motion records (always read as whole lines) are installed\n");
 }
 
 int main(int argc, char **argv)
 {
-  policy_t policy = {INSTALL_MRU, 0, INSTALL_MRU, 0, 0, 50, 0, 0, 0};
+  policy_t policy = {INSTALL_MRU, 0, INSTALL_MRU, 0, 0, 50, 0, 0, 0, 0, 0};
   const char *path = NULL;
   for (int i = 1; i < argc; i++) {
     const char *arg = argv[i];
@@ -378,6 +398,10 @@ int main(int argc, char **argv)
       policy.record_urgent = 1;
     else if (!strcmp(arg, "--s1-fix"))
       policy.s1_fix = 1;
+    else if (!strcmp(arg, "--strict-merge"))
+      policy.strict_merge = 1;
+    else if (!strcmp(arg, "--motion-install"))
+      policy.motion_install = 1;
     else if (!strncmp(arg, "--loop=", 7))
       bad = (policy.loop = atoi(arg + 7)) < 1;
     else if (arg[0] != '-' && !path)
@@ -419,7 +443,7 @@ int main(int argc, char **argv)
   trace_t *traces = calloc(rays.count, sizeof *traces);
   xrt_walk_t *walk = calloc(1, sizeof *walk);
   xrt_resp_t cands[64], final;
-  long status[16] = {0}, total_visits = 0, wide_visits = 0;
+  long status[XRT_NUM_STATUS] = {0}, total_visits = 0, wide_visits = 0;
   for (int i = 0; i < rays.count; i++) {
     visit_context_t context = {&traces[i], walk};
     walk->on_visit = on_visit;
@@ -566,7 +590,9 @@ int main(int argc, char **argv)
     } else {
       long arrival = -1;
       for (int p = 0; p < num_pending; p++)
-        if (pending[p].line == a->line && (pending[p].halves & need) == need)
+        if (pending[p].line == a->line && (pending[p].halves & need) == need &&
+            (!policy.strict_merge || read_class(&policy, pending[p].kind, pending[p].halves) ==
+                                         read_class(&policy, a->kind, need)))
           arrival = pending[p].arrival;
       if (arrival < 0 && policy.mshr && num_pending >= policy.mshr) {
         /* no free register: the lookup is made again once the oldest read lands */
@@ -621,7 +647,7 @@ int main(int argc, char **argv)
     kind_lookups[a->kind]++;
     position[s]++;
     if (policy.front_end && missed) {
-      delivery_record[s] = a->kind == K_INST;
+      delivery_record[s] = a->kind == K_INST || a->kind == K_MOTION;
       heap_push(&deliveries, (event_t){next - policy.loop, order++, s});
     } else {
       heap_push(&ready, (event_t){next, order++, s});

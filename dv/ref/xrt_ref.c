@@ -396,6 +396,8 @@ int xrt_intake_status(const xrt_ray_t *ray)
     return XRT_BAD_INTERVAL;
   if (xrt_flags_bad(ray->flags))
     return XRT_BAD_FLAGS;
+  if (isnan(ray->time) || ray->time < 0.0f || ray->time > 1.0f)
+    return XRT_BAD_TIME;
   if (ray->mask == 0)
     return XRT_MASK_ZERO;
   return 0;
@@ -657,6 +659,12 @@ int xrt_tri_test(const xrt_consts_t *c, const float v0[3], const float v1[3],
 }
 
 /* INSTANCE TRANSFORM */
+
+void xrt_interpolate(const float m0[12], const float m1[12], float time, float w0, float m[12])
+{
+  for (int i = 0; i < 12; i++)
+    m[i] = xrt_fadd(xrt_fmul(w0, m0[i]), xrt_fmul(time, m1[i]));
+}
 
 int xrt_inst_transform(const float m[12], uint8_t inst_mask, const xrt_ray_t *ray,
                        const float origin[3], const float dir[3], xrt_consts_t *object)
@@ -1058,21 +1066,33 @@ static void do_node(xrt_walk_t *w, int wide)
 
 static void do_instance(xrt_walk_t *w, uint32_t ref)
 {
-  const uint8_t *record = &w->line_data[(ref & 1) ? 64 : 0];
+  int motion = (ref & XRT_INST_MOTION) != 0;
+  const uint8_t *record = &w->line_data[(!motion && (ref & 1)) ? 64 : 0];
   float m[12];
   for (int i = 0; i < 12; i++)
     m[i] = rdf(&record[4 * i]);
+  if (motion) {
+    float m1[12];
+    for (int i = 0; i < 12; i++)
+      m1[i] = rdf(&record[64 + 4 * i]);
+    xrt_interpolate(m, m1, w->ray.time, w->w0, m);
+  }
   uint32_t blas_root = rd32(&record[48]);
   uint8_t mask = record[52];
   uint8_t flags = record[53];
   uint32_t user_id = record[56] | (record[57] << 8) | (record[58] << 16);
-  uint32_t inst_id = ref & 0x3FFFFFFF;
+  uint32_t inst_id = (ref & XRT_INST_OFFSET) << motion;
 
   int result = xrt_inst_transform(m, mask, &w->ray, w->ray.origin, w->ray.dir, &w->object);
   if (result == 2)
     add_event(w, XRT_BAD_MATRIX, inst_id);
   if (result == 1)
     w->masked_instances++;
+  if (motion) {
+    w->motion_records++;
+    w->motion_entered += result == 0;
+    w->motion_bad += result == 2;
+  }
   if (result != 0) {
     pop(w);
     return;
@@ -1139,7 +1159,8 @@ static void do_take(xrt_walk_t *w)
     w->phase = PH_LEAF;
     return;
   default:
-    if (visit(w, XRT_VISIT_XFORM, (ref & 0x3FFFFFFF) >> 1, 0))
+    if (visit(w, XRT_VISIT_XFORM, (ref & XRT_INST_MOTION) ? ref & XRT_INST_OFFSET
+                                                         : (ref & XRT_INST_OFFSET) >> 1, 0))
       do_instance(w, ref);
     return;
   }
@@ -1228,6 +1249,7 @@ void xrt_walk_start(xrt_walk_t *w, const xrt_env_t *env, const xrt_ray_t *ray)
     return;
   }
   xrt_consts(&w->world, ray->origin, ray->dir);
+  w->w0 = xrt_fsub(1.0f, ray->time);
   take(w, ray->tlas_root, ROLE_TLAS_ROOT);
 }
 
@@ -1357,16 +1379,16 @@ int xrt_walk_ray(xrt_walk_t *w, const xrt_env_t *env, const xrt_ray_t *ray, uint
 
 const char *xrt_status_name(int code)
 {
-  static const char *names[16] = {
+  static const char *names[XRT_NUM_STATUS] = {
       "HIT", "MISS", "BAD_ORIGIN", "BAD_DIRECTION", "ZERO_DIRECTION", "BAD_INTERVAL",
       "BAD_FLAGS", "MASK_ZERO", "VISIT_LIMIT", "WINDOW", "NESTED_INSTANCE", "AXI_READ",
-      "AXI_WRITE", "STACK_OVERFLOW", "BAD_MATRIX", "BAD_RESUME"};
-  return (code >= 0 && code < 16) ? names[code] : "?";
+      "AXI_WRITE", "STACK_OVERFLOW", "BAD_MATRIX", "BAD_RESUME", "BAD_TIME"};
+  return (code >= 0 && code < XRT_NUM_STATUS) ? names[code] : "?";
 }
 
 int xrt_status_code(const char *name)
 {
-  for (int code = 0; code < 16; code++)
+  for (int code = 0; code < XRT_NUM_STATUS; code++)
     if (!strcmp(name, xrt_status_name(code)))
       return code;
   return -1;

@@ -44,8 +44,9 @@ enum {
   XRT_HIT = 0, XRT_MISS, XRT_BAD_ORIGIN, XRT_BAD_DIRECTION, XRT_ZERO_DIRECTION,
   XRT_BAD_INTERVAL, XRT_BAD_FLAGS, XRT_MASK_ZERO, XRT_VISIT_LIMIT, XRT_WINDOW,
   XRT_NESTED_INSTANCE, XRT_AXI_READ, XRT_AXI_WRITE, XRT_STACK_OVERFLOW,
-  XRT_BAD_MATRIX, XRT_BAD_RESUME
+  XRT_BAD_MATRIX, XRT_BAD_RESUME, XRT_BAD_TIME
 };
+#define XRT_NUM_STATUS 17
 
 enum {
   XRT_RF_FORCE_OPAQUE = 1u << 0,
@@ -67,6 +68,10 @@ enum {
 };
 
 enum { XRT_REF_NODE = 0, XRT_REF_TRI = 1, XRT_REF_PROC = 2, XRT_REF_INST = 3 };
+
+/* type 3 references: kind in bit 29, offset in 28:0 */
+#define XRT_INST_MOTION (1u << 29)
+#define XRT_INST_OFFSET 0x1FFFFFFFu
 
 /* type 0 references: format in bit 29, line in 28:0 */
 #define XRT_NODE_WIDE (1u << 29)
@@ -104,6 +109,7 @@ typedef struct {
   float dir[3];
   float tmin;
   float tmax;
+  float time;  /* 0 to 1, interpolates motion records */
   uint16_t flags;
   uint8_t mask;
   uint32_t tlas_root;
@@ -201,6 +207,7 @@ typedef struct {
   xrt_ray_t ray;
   xrt_consts_t world;
   xrt_consts_t object;
+  float w0;  /* 1 - time */
 
   int phase;
   uint32_t next_ref;
@@ -250,6 +257,9 @@ typedef struct {
   uint32_t revisits;            /* node line taken twice within one TLAS or BLAS segment */
   uint32_t inst_flag_tests[5];  /* triangle tests under each instance flag, [4] both force flags */
   uint32_t masked_instances;
+  uint32_t motion_records;      /* motion records read */
+  uint32_t motion_entered;      /* motion instances entered */
+  uint32_t motion_bad;          /* motion instances rejected by the matrix check */
   uint32_t dropped_pushes;
   uint32_t wide_nodes;          /* wide node lines visited */
   uint32_t wide_inverted;       /* wide children tested with qlo > qhi on an axis */
@@ -274,7 +284,7 @@ typedef struct {
 } xrt_walk_t;
 
 void xrt_consts(xrt_consts_t *c, const float origin[3], const float dir[3]);
-int  xrt_intake_status(const xrt_ray_t *ray);  /* 0 when good, else a code 2 to 7 */
+int  xrt_intake_status(const xrt_ray_t *ray);  /* 0 when good, else a code 2 to 7 or 16 */
 int  xrt_flags_bad(uint16_t flags);
 
 /* Box test of one child, also checked against a float64 slab test.
@@ -298,6 +308,9 @@ int xrt_tri_test(const xrt_consts_t *c, const float v0[3], const float v1[3],
                  const float v2[3], uint32_t geom_flags, uint16_t ray_flags,
                  uint8_t inst_flags, float tmin, float t_best, int has_hit,
                  xrt_tri_result_t *result);
+
+/* Matrix of a motion record at a time, w0 = 1 - time */
+void xrt_interpolate(const float m0[12], const float m1[12], float time, float w0, float m[12]);
 
 /* Instance transform: 0 enter, 1 masked out, 2 bad */
 int xrt_inst_transform(const float matrix[12], uint8_t inst_mask, const xrt_ray_t *ray,

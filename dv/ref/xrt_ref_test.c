@@ -134,7 +134,7 @@ static void test_directed(void)
 
   /* instance matrix check */
   float identity[12] = {1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0};
-  xrt_ray_t ray = {{0, 0, 0}, {0, 0, 1}, 0, INFINITY, 0, 0xFF, 0, 0};
+  xrt_ray_t ray = {{0, 0, 0}, {0, 0, 1}, 0, INFINITY, 0, 0, 0xFF, 0, 0};
   CHECK(xrt_inst_transform(identity, 1, &ray, ray.origin, ray.dir, &c) == 0, "identity");
   float singular[12] = {1, 2, 3, 0, 2, 4, 6, 0, 0, 0, 1, 0};
   CHECK(xrt_inst_transform(singular, 1, &ray, ray.origin, ray.dir, &c) == 2, "singular");
@@ -261,6 +261,354 @@ static void test_dequant_directed(void)
   node.q[3][0] = 5;
   CHECK(xrt_wide_box_test(&c, &node, 0, 0.0f, INFINITY, &t_enter, &errors), "child on an exact grid");
   CHECK(errors == 0, "float64 self-check on wide children");
+}
+
+/* MOTION */
+
+static int same_or_zero(float a, float b)
+{
+  return xrt_bits(a) == xrt_bits(b) || (a == 0.0f && b == 0.0f);
+}
+
+static void test_interpolation(void)
+{
+  float m0[12] = {1, -0.0f, 0.0f, 3.5f, 0.0f, -2, 0x1p-149f, -0.0f, 7, 0.0f, -0.0f, 1e30f};
+  float m1[12] = {-0.0f, 0.0f, -0.0f, -3.5f, 0.0f, 4, -0x1p-149f, 0.0f, -7, 5, 0.0f, -1e30f};
+  float m[12];
+  float ends[3] = {0.0f, -0.0f, 1.0f};
+  for (int e = 0; e < 3; e++) {
+    float time = ends[e];
+    xrt_interpolate(m0, m1, time, xrt_fsub(1.0f, time), m);
+    const float *want = time == 1.0f ? m1 : m0;
+    for (int i = 0; i < 12; i++)
+      CHECK(same_or_zero(m[i], want[i]), "time %a element %d: %a, expected %a", time, i, m[i],
+            want[i]);
+  }
+
+  /* zero signs: -0 + +0 is +0, and (-0 x w0) + (-0 x t) stays -0 */
+  float z0[12] = {-0.0f}, z1[12] = {0.0f}, zz[12] = {-0.0f};
+  xrt_interpolate(z0, z1, 0.0f, 1.0f, m);
+  CHECK(xrt_bits(m[0]) == 0, "-0 at time 0 beside +0 gives +0");
+  z1[0] = -0.0f;
+  xrt_interpolate(z0, z1, 0.25f, 0.75f, m);
+  CHECK(xrt_bits(m[0]) == 0x80000000u, "-0 and -0 give -0");
+  xrt_interpolate(zz, zz, -0.0f, 1.0f, m);
+  CHECK(xrt_bits(m[0]) == 0x00000000u, "-0 x 1 plus -0 x -0 is +0");
+
+  /* 0 x infinity is NaN, so a non-finite element spoils every time */
+  float inf0[12] = {INFINITY}, inf1[12] = {1}, nan1[12] = {1};
+  nan1[0] = xrt_f32(0x7F800001u);
+  float times[4] = {0.0f, 1.0f, 0.5f, -0.0f};
+  for (int k = 0; k < 4; k++) {
+    float w0 = xrt_fsub(1.0f, times[k]);
+    xrt_interpolate(inf0, inf1, times[k], w0, m);
+    CHECK(times[k] == 1.0f ? xrt_bits(m[0]) == FP32_QNAN : isinf(m[0]),
+          "infinite M0 at time %a gives %a", times[k], m[0]);
+    xrt_interpolate(inf1, inf0, times[k], w0, m);
+    CHECK(times[k] == 0.0f ? xrt_bits(m[0]) == FP32_QNAN : isinf(m[0]),
+          "infinite M1 at time %a gives %a", times[k], m[0]);
+    xrt_interpolate(inf1, nan1, times[k], w0, m);
+    CHECK(xrt_bits(m[0]) == FP32_QNAN, "NaN M1 at time %a gives the quiet NaN", times[k]);
+  }
+
+  /* rounded in FP32 in the order of the formula, never fused */
+  uint64_t rng = 99;
+  for (int n = 0; n < 100000; n++) {
+    float a = random_normal(&rng, 100, 150), b = random_normal(&rng, 100, 150);
+    float time = (float)xrt_unit(&rng);
+    volatile float w0 = 1.0f - time;
+    volatile float p = w0 * a, q = time * b;
+    volatile float want = p + q;
+    float one[12] = {a}, two[12] = {b};
+    xrt_interpolate(one, two, time, w0, m);
+    if (xrt_bits(m[0]) != xrt_bits(want)) {
+      CHECK(0, "interpolation of %a and %a at %a: %a, expected %a", a, b, time, m[0], want);
+      break;
+    }
+  }
+
+  /* turn of the example at time 0.25 */
+  float eye[12] = {1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0};
+  float turn[12] = {0, -1, 0, 0, 1, 0, 0, 0, 0, 0, 1, 0};
+  float quarter[12] = {0.75f, -0.25f, 0, 0, 0.25f, 0.75f, 0, 0, 0, 0, 1, 0};
+  xrt_interpolate(eye, turn, 0.25f, 0.75f, m);
+  for (int i = 0; i < 12; i++)
+    CHECK(m[i] == quarter[i], "turn at 0.25 element %d: %a", i, m[i]);
+
+  /* The mirror pair is singular at 0.5 and at no FP32 neighbour. */
+  float mirror[12] = {-1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0};
+  xrt_ray_t ray = {{0, 0, -5}, {0, 0, 1}, 0, INFINITY, 0, 0, 0xFF, 0, 0};
+  xrt_consts_t c;
+  for (int step = -3; step <= 3; step++) {
+    float time = xrt_f32(0x3F000000u + step);
+    xrt_interpolate(eye, mirror, time, xrt_fsub(1.0f, time), m);
+    int result = xrt_inst_transform(m, 0xFF, &ray, ray.origin, ray.dir, &c);
+    CHECK(result == (step == 0 ? 2 : 0), "mirror pair at %a: transform %d", time, result);
+  }
+  xrt_interpolate(eye, mirror, 0.0f, 1.0f, m);
+  CHECK(xrt_inst_transform(m, 0xFF, &ray, ray.origin, ray.dir, &c) == 0, "mirror pair at 0");
+  xrt_interpolate(eye, mirror, 1.0f, 0.0f, m);
+  CHECK(xrt_inst_transform(m, 0xFF, &ray, ray.origin, ray.dir, &c) == 0, "mirror pair at 1");
+}
+
+static void test_time_intake(void)
+{
+  xrt_ray_t ray = {{0, 0, 0}, {0, 0, 1}, 0, INFINITY, 0, 0, 0xFF, 0, 0};
+  static const uint32_t good[] = {0x00000000u, 0x80000000u, 0x00000001u, 0x3F000000u,
+                                  0x3F7FFFFFu, 0x3F800000u};
+  static const uint32_t bad[] = {0x7FC00000u, 0xFFC00000u, 0x7F800001u, 0xFF800001u,
+                                 0x7F800000u, 0xFF800000u, 0x80000001u, 0xBF800000u,
+                                 0x3F800001u, 0x7F7FFFFFu, 0xFF7FFFFFu};
+  for (size_t k = 0; k < sizeof good / sizeof good[0]; k++) {
+    ray.time = xrt_f32(good[k]);
+    CHECK(xrt_intake_status(&ray) == 0, "time %08x accepted", good[k]);
+  }
+  for (size_t k = 0; k < sizeof bad / sizeof bad[0]; k++) {
+    ray.time = xrt_f32(bad[k]);
+    CHECK(xrt_intake_status(&ray) == XRT_BAD_TIME, "time %08x retired with BAD_TIME", bad[k]);
+  }
+
+  /* after BAD_FLAGS, before MASK_ZERO */
+  xrt_ray_t both = ray;
+  both.time = NAN;
+  both.mask = 0;
+  CHECK(xrt_intake_status(&both) == XRT_BAD_TIME, "bad time before a zero mask");
+  both.flags = XRT_RF_CULL_BACK | XRT_RF_CULL_FRONT;
+  CHECK(xrt_intake_status(&both) == XRT_BAD_FLAGS, "bad flags before a bad time");
+  both = ray;
+  both.time = -1.0f;
+  both.tmin = 2;
+  both.tmax = 1;
+  CHECK(xrt_intake_status(&both) == XRT_BAD_INTERVAL, "bad interval before a bad time");
+  CHECK(!strcmp(xrt_status_name(XRT_BAD_TIME), "BAD_TIME") &&
+            xrt_status_code("BAD_TIME") == XRT_BAD_TIME, "BAD_TIME name");
+
+  /* retired at intake with one event of code 16 */
+  static xrt_walk_t w;
+  xrt_env_t env = {0};
+  xrt_resp_t final;
+  ray.time = INFINITY;
+  xrt_walk_ray(&w, &env, &ray, 1, NULL, 0, &final);
+  CHECK(final.status == XRT_BAD_TIME && !final.hit && w.visits == 0, "bad time walk");
+  CHECK(w.num_events == 1 && w.events[0].code == XRT_BAD_TIME && w.events[0].info == 0,
+        "bad time event");
+}
+
+/* Every pose that the transform accepts, at random FP32 times, must put the
+   BLAS box inside the instance box. The world corners come from a float64
+   inverse of the interpolated FP32 matrix. */
+static void test_motion_box(void)
+{
+  uint64_t rng = 4711;
+  long checked = 0, open = 0;
+  float blas_lo[3] = {-1, -0.5f, -0.25f}, blas_hi[3] = {1, 0.5f, 0.75f};
+  xrt_ray_t ray = {{0, 0, 0}, {0, 0, 1}, 0, INFINITY, 0, 0, 0xFF, 0, 0};
+  for (int n = 0; n < 400; n++) {
+    float m0[12], m1[12];
+    double spread = (n % 4 == 0) ? 2.0 : 0.3;
+    for (int i = 0; i < 12; i++) {
+      double diagonal = (i == 0 || i == 5 || i == 10) ? 1.0 : 0.0;
+      m0[i] = (float)(diagonal + (xrt_unit(&rng) - 0.5) * (i % 4 == 3 ? 20 : 0.8));
+      m1[i] = (float)(m0[i] + (xrt_unit(&rng) - 0.5) * spread * (i % 4 == 3 ? 5 : 1));
+    }
+    float lo[3], hi[3];
+    int result = xrt_instance_box(m0, m1, 1, blas_lo, blas_hi, lo, hi);
+    if (result) {
+      open++;
+      continue;
+    }
+    for (int k = 0; k < 300; k++) {
+      float time = k < 2 ? (float)k : (float)xrt_unit(&rng);
+      float m[12];
+      xrt_consts_t c;
+      xrt_interpolate(m0, m1, time, xrt_fsub(1.0f, time), m);
+      if (xrt_inst_transform(m, 0xFF, &ray, ray.origin, ray.dir, &c))
+        continue;
+      double a[3][3], det;
+      for (int i = 0; i < 3; i++)
+        for (int j = 0; j < 3; j++)
+          a[i][j] = m[4 * i + j];
+      det = a[0][0] * (a[1][1] * a[2][2] - a[1][2] * a[2][1]) -
+            a[0][1] * (a[1][0] * a[2][2] - a[1][2] * a[2][0]) +
+            a[0][2] * (a[1][0] * a[2][1] - a[1][1] * a[2][0]);
+      for (int corner = 0; corner < 8; corner++) {
+        double q[3] = {(corner & 1) ? blas_hi[0] : blas_lo[0],
+                       (corner & 2) ? blas_hi[1] : blas_lo[1],
+                       (corner & 4) ? blas_hi[2] : blas_lo[2]};
+        double r[3] = {q[0] - m[3], q[1] - m[7], q[2] - m[11]};
+        for (int axis = 0; axis < 3; axis++) {
+          double b[3][3];
+          memcpy(b, a, sizeof b);
+          for (int i = 0; i < 3; i++)
+            b[i][axis] = r[i];
+          double p = (b[0][0] * (b[1][1] * b[2][2] - b[1][2] * b[2][1]) -
+                      b[0][1] * (b[1][0] * b[2][2] - b[1][2] * b[2][0]) +
+                      b[0][2] * (b[1][0] * b[2][1] - b[1][1] * b[2][0])) / det;
+          if (!(lo[axis] <= p && p <= hi[axis])) {
+            CHECK(0, "motion box %d at time %a: corner %d axis %d at %g outside [%g, %g]", n, time,
+                  corner, axis, p, lo[axis], hi[axis]);
+            return;
+          }
+        }
+      }
+      checked++;
+    }
+  }
+  CHECK(checked > 50000 && open > 10, "motion box: %ld poses checked, %ld unbounded", checked,
+        open);
+}
+
+/* Hand-built scene: line 1 an FP32 TLAS node with one instance child,
+   line 2 the record, line 3 one triangle of the BLAS. */
+typedef struct {
+  uint8_t lines[4][128];
+} tiny_scene_t;
+
+static int tiny_read(void *context, uint32_t line, uint8_t data[128])
+{
+  tiny_scene_t *scene = context;
+  if (line < 4)
+    memcpy(data, scene->lines[line], 128);
+  else
+    memset(data, 0, 128);
+  return 0;
+}
+
+static void put32(uint8_t *p, uint32_t value) { memcpy(p, &value, 4); }
+static void putf(uint8_t *p, float value) { put32(p, xrt_bits(value)); }
+
+static void tiny_build(tiny_scene_t *scene, const float m0[12], const float m1[12],
+                       const float tri[3][3], const float lo[3], const float hi[3])
+{
+  memset(scene, 0, sizeof *scene);
+  uint8_t *node = scene->lines[1];
+  for (int s = 0; s < 4; s++)
+    for (int a = 0; a < 3; a++) {
+      putf(&node[16 * a + 4 * s], s ? INFINITY : lo[a]);
+      putf(&node[48 + 16 * a + 4 * s], s ? -INFINITY : hi[a]);
+    }
+  put32(&node[96], (3u << 30) | XRT_INST_MOTION | 2);
+  uint8_t *record = scene->lines[2];
+  for (int i = 0; i < 12; i++) {
+    putf(&record[4 * i], m0[i]);
+    putf(&record[64 + 4 * i], m1[i]);
+  }
+  put32(&record[48], (1u << 30) | 3);
+  record[52] = 0xFF;
+  record[56] = 0x5A;
+  uint8_t *leaf = scene->lines[3];
+  for (int k = 0; k < 3; k++)
+    for (int a = 0; a < 3; a++)
+      putf(&leaf[12 * k + 4 * a], tri[k][a]);
+  put32(&leaf[36], 77);
+  put32(&leaf[40], 1);
+}
+
+/* Walk and brute force of one ray over a tiny scene */
+static void tiny_ray(tiny_scene_t *scene, const float origin[3], float time, int *status,
+                     float *t, int *brute_hits, float *brute_t, xrt_walk_t *w)
+{
+  xrt_env_t env = {0};
+  env.read_line = tiny_read;
+  env.context = scene;
+  env.window_lines = 4;
+  env.visit_limit = 100;
+  env.stack_limit = XRT_STACK_SPEC;
+  env.shader_cmd = -1;
+  xrt_ray_t ray = {{origin[0], origin[1], origin[2]}, {0, 0, -1}, 0, INFINITY, time, 0, 0xFF,
+                   (uint32_t)1, 7};
+  xrt_resp_t final;
+  xrt_walk_ray(w, &env, &ray, 1, NULL, 0, &final);
+  *status = final.status;
+  *t = final.fields.t;
+  *brute_t = 0;
+  *brute_hits = xrt_brute_force(&env, &ray, brute_t);
+}
+
+static void test_turn_scene(void)
+{
+  static xrt_walk_t w;
+  float eye[12] = {1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0};
+  float turn[12] = {0, -1, 0, 0, 1, 0, 0, 0, 0, 0, 1, 0};
+  float tri[3][3] = {{0.9f, -0.1f, 0}, {1.1f, -0.1f, 0}, {1.0f, 0.1f, 0}};
+  float blas_lo[3] = {0.9f, -0.1f, 0}, blas_hi[3] = {1.1f, 0.1f, 0};
+  float lo[3], hi[3];
+  CHECK(xrt_instance_box(eye, turn, 1, blas_lo, blas_hi, lo, hi) == 0, "turn box is bounded");
+  float point[3] = {1.2f, -0.4f, 0};
+  for (int a = 0; a < 3; a++)
+    CHECK(lo[a] <= point[a] && point[a] <= hi[a], "turn box holds the pose at 0.25, axis %d", a);
+
+  /* the union of the end poses misses the point */
+  float end_lo[3] = {-0.1f, -1.1f, 0}, end_hi[3] = {1.1f, 0.1f, 0};
+  CHECK(point[0] > end_hi[0], "the point lies outside the end poses");
+
+  tiny_scene_t scene;
+  int status, hits;
+  float t, brute_t;
+  float origin[3] = {1.2f, -0.4f, 5};
+  tiny_build(&scene, eye, turn, tri, lo, hi);
+  tiny_ray(&scene, origin, 0.25f, &status, &t, &hits, &brute_t, &w);
+  CHECK(status == XRT_HIT && hits == 1 && t == brute_t && t == 5.0f,
+        "turn at 0.25: walk %s t=%a, brute force %d hits t=%a", xrt_status_name(status), t, hits,
+        brute_t);
+  CHECK(w.hit.inst_valid && w.hit.inst_id == 4 && w.hit.user_id == 0x5A && w.motion_entered == 1,
+        "turn hit under motion record line 2, instance index 4");
+  tiny_ray(&scene, origin, 0.0f, &status, &t, &hits, &brute_t, &w);
+  CHECK(status == XRT_MISS && hits == 0, "turn at time 0 misses the point");
+  float start[3] = {1.0f, 0.0f, 5};
+  tiny_ray(&scene, start, -0.0f, &status, &t, &hits, &brute_t, &w);
+  CHECK(status == XRT_HIT && hits == 1, "turn at time -0 hits at the start pose");
+  float end[3] = {0.0f, -1.0f, 5};
+  tiny_ray(&scene, end, 1.0f, &status, &t, &hits, &brute_t, &w);
+  CHECK(status == XRT_HIT && hits == 1, "turn at time 1 hits at the end pose");
+
+  /* With the end-pose box the walk misses what brute force finds, which
+     is what the bound over every time prevents. */
+  tiny_build(&scene, eye, turn, tri, end_lo, end_hi);
+  tiny_ray(&scene, origin, 0.25f, &status, &t, &hits, &brute_t, &w);
+  CHECK(status == XRT_MISS && hits == 1, "end-pose box: walk %s, brute force %d hits",
+        xrt_status_name(status), hits);
+}
+
+static void test_mirror_scene(void)
+{
+  static xrt_walk_t w;
+  float eye[12] = {1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0};
+  float mirror[12] = {-1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0};
+  float tri[3][3] = {{-0.1f, -0.1f, 0}, {0.1f, -0.1f, 0}, {0, 0.1f, 0}};
+  float blas_lo[3] = {-0.1f, -0.1f, 0}, blas_hi[3] = {0.1f, 0.1f, 0};
+  float lo[3], hi[3];
+  CHECK(xrt_instance_box(eye, mirror, 1, blas_lo, blas_hi, lo, hi) == 1 && isinf(lo[0]) &&
+            isinf(hi[0]) && lo[0] < 0, "mirror pair box is unbounded");
+  CHECK(xrt_instance_box(eye, eye, 1, blas_lo, blas_hi, lo, hi) == 0 && lo[0] <= -0.1f &&
+            hi[0] >= 0.1f, "equal matrices give a bounded box");
+  float spoiled[12] = {1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, NAN};
+  CHECK(xrt_instance_box(eye, spoiled, 1, blas_lo, blas_hi, lo, hi) == -1, "NaN in M1");
+  float flat[12] = {0};
+  CHECK(xrt_instance_box(eye, flat, 1, blas_lo, blas_hi, lo, hi) == 1, "zero M1 is singular at 1");
+
+  float open_lo[3] = {-INFINITY, -INFINITY, -INFINITY}, open_hi[3] = {INFINITY, INFINITY, INFINITY};
+  tiny_scene_t scene;
+  tiny_build(&scene, eye, mirror, tri, open_lo, open_hi);
+  int status, hits;
+  float t, brute_t;
+
+  /* Next to 0.5, m00 is +-2^-24 or 2^-23, so world x 2^19 lands inside the
+     triangle. */
+  float far[3] = {0x1p19f, -0.05f, 5};
+  for (int step = -1; step <= 1; step += 2) {
+    float time = xrt_f32(0x3F000000u + step);
+    tiny_ray(&scene, far, time, &status, &t, &hits, &brute_t, &w);
+    CHECK(status == XRT_HIT && hits == 1 && t == brute_t,
+          "mirror pair at %a: walk %s, brute force %d hits", time, xrt_status_name(status), hits);
+  }
+  float centre[3] = {0, 0, 5};
+  tiny_ray(&scene, centre, 0.5f, &status, &t, &hits, &brute_t, &w);
+  CHECK(status == XRT_MISS && hits == 0 && w.num_events == 1 &&
+            w.events[0].code == XRT_BAD_MATRIX && w.events[0].info == 4 && w.motion_bad == 1,
+        "mirror pair at 0.5 is a BAD_MATRIX miss with instance index 4");
+  tiny_ray(&scene, centre, 0.0f, &status, &t, &hits, &brute_t, &w);
+  CHECK(status == XRT_HIT && hits == 1, "mirror pair at 0 hits");
 }
 
 /* STACK LIMIT */
@@ -599,6 +947,13 @@ static void case_hashes(const xrt_cfg_t *cfg, const xrt_scene_t *scene, const xr
                         const xrt_env_t *env, uint64_t *image_hash, uint64_t *result_hash)
 {
   uint64_t image = 0xCBF29CE484222325ull, result = 0xCBF29CE484222325ull;
+  /* Ray times enter the image hash only where a case asks for motion or
+     times, so the hashes of earlier cases keep their values. */
+  static const char *time_keys[] = {"motion", "motion_shape", "motion_mismatch", "line_share",
+                                    "ray_time", "bad_time"};
+  int uses_time = 0;
+  for (int k = 0; k < 6; k++)
+    uses_time |= xrt_cfg_str(cfg, time_keys[k], NULL) != NULL;
   uint64_t layout[4] = {scene->window_base, scene->window_limit, scene->spill_base,
                         scene->tlas_root};
   image = hash_bytes(image, layout, sizeof layout);
@@ -612,6 +967,8 @@ static void case_hashes(const xrt_cfg_t *cfg, const xrt_scene_t *scene, const xr
                           xrt_bits(ray->dir[2]), xrt_bits(ray->tmin), xrt_bits(ray->tmax),
                           ray->flags, ray->mask, ray->tlas_root, ray->tag};
     image = hash_bytes(image, words, sizeof words);
+    if (uses_time)
+      image = hash_word(image, xrt_bits(ray->time));
   }
 
   static xrt_walk_t w;
@@ -659,7 +1016,7 @@ static void expect_wide(const xrt_cfg_t *cfg, const char *name, const xrt_stats_
 
 static void expect_counts(const xrt_cfg_t *cfg, const char *name, const long *counts)
 {
-  for (int code = 0; code < 16; code++) {
+  for (int code = 0; code < XRT_NUM_STATUS; code++) {
     char key[64];
     snprintf(key, sizeof key, "expect_min_%s", xrt_status_name(code));
     double minimum = xrt_cfg_num(cfg, key, -1);
@@ -672,10 +1029,35 @@ static void expect_counts(const xrt_cfg_t *cfg, const char *name, const long *co
     return;
   int wanted = xrt_status_code(only);
   CHECK(wanted >= 0, "%s: unknown status %s", name, only);
-  for (int code = 0; code < 16; code++)
+  for (int code = 0; code < XRT_NUM_STATUS; code++)
     if (code != wanted && counts[code])
       CHECK(0, "%s: %ld rays with %s, every ray expected to end with %s", name, counts[code],
             xrt_status_name(code), only);
+}
+
+/* A motion case must reach motion records and be checked by brute force. */
+static void expect_motion(const xrt_cfg_t *cfg, const char *name, const xrt_scene_t *scene,
+                          const xrt_stats_t *stats)
+{
+  double entered = xrt_cfg_num(cfg, "expect_min_motion_entered", -1);
+  double bad = xrt_cfg_num(cfg, "expect_min_motion_bad", -1);
+  double brute = xrt_cfg_num(cfg, "expect_min_brute", -1);
+  if (xrt_cfg_num(cfg, "motion", 0) > 0) {
+    CHECK(stats->motion_records > 0, "%s: no motion record was read", name);
+    if (!scene->corrupt && !scene->num_error_lines)
+      CHECK(stats->brute_checked > 0, "%s: no ray was checked by brute force", name);
+  }
+  if (entered >= 0)
+    CHECK(stats->motion_entered >= entered,
+          "%s: %ld motion instances entered, at least %.0f expected", name, stats->motion_entered,
+          entered);
+  if (bad >= 0)
+    CHECK(stats->motion_bad >= bad, "%s: %ld motion instances bad, at least %.0f expected", name,
+          stats->motion_bad, bad);
+  if (brute >= 0)
+    CHECK(stats->brute_checked >= brute,
+          "%s: %ld rays checked by brute force, at least %.0f expected", name, stats->brute_checked,
+          brute);
 }
 
 static void run_case(const char *path)
@@ -698,7 +1080,7 @@ static void run_case(const char *path)
                               require_hit, 0, &stats);
   printf("%-24s lines %6llu  tris %6d  rays %5d :", path,
          (unsigned long long)(scene.scene_bytes / 128), scene.num_triangles, rays.count);
-  for (int code = 0; code < 16; code++)
+  for (int code = 0; code < XRT_NUM_STATUS; code++)
     if (stats.status[code])
       printf(" %s=%ld", xrt_status_name(code), stats.status[code]);
   printf(" | cands %ld visits %ld brute %ld depth %d spilling %ld", stats.candidates,
@@ -709,6 +1091,9 @@ static void run_case(const char *path)
     printf(" | wide %ld inverted %ld entered %ld pushes %d", stats.wide_nodes, stats.wide_inverted,
            stats.wide_inverted_entered, stats.max_pushes);
   printf("%s\n", errors ? "  SELF-CHECK ERRORS" : "");
+  if (stats.motion_records)
+    printf("%-24s motion records read %ld, entered %ld, bad %ld\n", path, stats.motion_records,
+           stats.motion_entered, stats.motion_bad);
   if (stats.wide_nodes) {
     static const char *names[XRT_WIDE_EVENTS] = {
         "exp_min", "exp_max", "valid_none", "valid_all", "origin_nan", "origin_inf", "lo_moved",
@@ -734,6 +1119,7 @@ static void run_case(const char *path)
   }
   expect_counts(&cfg, path, stats.status);
   expect_wide(&cfg, path, &stats);
+  expect_motion(&cfg, path, &scene, &stats);
   free(rays.rays);
   xrt_scene_free(&scene);
 }
@@ -749,6 +1135,12 @@ int main(int argc, char **argv)
   printf("stack limit: %s\n", failures ? "FAILED" : "ok");
   test_spill_blas_entry();
   printf("spill blocks outside the window: %s\n", failures ? "FAILED" : "ok");
+  test_interpolation();
+  test_time_intake();
+  test_motion_box();
+  test_turn_scene();
+  test_mirror_scene();
+  printf("motion records and ray time: %s\n", failures ? "FAILED" : "ok");
   for (int i = 1; i < argc; i++)
     run_case(argv[i]);
   printf("%s\n", failures ? "reference model self-test FAILED" : "reference model self-test passed");

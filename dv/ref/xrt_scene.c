@@ -1,5 +1,6 @@
 #include "xrt_scene.h"
 
+#include <float.h>
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -390,11 +391,33 @@ static int plane_cmp(float origin, int e, int q, float x)
 static void quantize_axis(const lane_t *lanes, uint8_t valid, int a, xrt_wide_t *node)
 {
   float lo = INFINITY, hi = -INFINITY;
+  int open = 0;
   for (int i = 0; i < 8; i++)
     if (valid & (1u << i)) {
       lo = fminf(lo, lanes[i].lo[a]);
       hi = fmaxf(hi, lanes[i].hi[a]);
+      open |= isinf(lanes[i].lo[a]) || isinf(lanes[i].hi[a]);
     }
+  /* An unbounded child gets the widest finite box of the format, from
+     -FLT_MAX in 255 steps of 2^127, which holds every FP32 point. Its
+     siblings share that grid. */
+  if (open) {
+    node->origin[a] = -FLT_MAX;
+    node->exp[a] = 127;
+    for (int i = 0; i < 8; i++) {
+      if (!(valid & (1u << i)))
+        continue;
+      int qlo = 0, qhi = 255;
+      float child_lo = lanes[i].lo[a], child_hi = lanes[i].hi[a];
+      while (isfinite(child_lo) && qlo < 255 && plane_cmp(-FLT_MAX, 127, qlo + 1, child_lo) <= 0)
+        qlo++;
+      while (isfinite(child_hi) && qhi > 0 && plane_cmp(-FLT_MAX, 127, qhi - 1, child_hi) >= 0)
+        qhi--;
+      node->q[a][i] = (uint8_t)qlo;
+      node->q[3 + a][i] = (uint8_t)qhi;
+    }
+    return;
+  }
   if (!isfinite(lo) || !isfinite(hi) || lo > hi) {
     fprintf(stderr, "scene: wide node over a box that is not finite\n");
     abort();
@@ -479,7 +502,8 @@ static void write_wide(builder_t *b, uint32_t line, const lane_t lanes[8], uint8
     for (int a = 0; valid & (1u << i) && a < 3; a++) {
       double plane_lo = xrt_xf_to_double(xrt_dequant(node.origin[a], node.exp[a], node.q[a][i], 0));
       double plane_hi = xrt_xf_to_double(xrt_dequant(node.origin[a], node.exp[a], node.q[3 + a][i], 1));
-      if (!(plane_lo <= lanes[i].lo[a] && plane_hi >= lanes[i].hi[a])) {
+      int open = isinf(lanes[i].lo[a]) || isinf(lanes[i].hi[a]);
+      if (!open && !(plane_lo <= lanes[i].lo[a] && plane_hi >= lanes[i].hi[a])) {
         fprintf(stderr, "scene: dequantized child box does not contain its FP32 box\n");
         abort();
       }
@@ -1097,6 +1121,279 @@ static void world_box(const double r[3][3], const double s[3], const double t[3]
   }
 }
 
+/* MOTION BOUNDS */
+
+#define MOTION_SAMPLES 1024
+
+static void matrix_at(const float m0[12], const float m1[12], double t, double m[12])
+{
+  for (int i = 0; i < 12; i++)
+    m[i] = (1 - t) * (double)m0[i] + t * (double)m1[i];
+}
+
+static double det3(const double m[12])
+{
+  return m[0] * (m[5] * m[10] - m[6] * m[9]) - m[1] * (m[4] * m[10] - m[6] * m[8]) +
+         m[2] * (m[4] * m[9] - m[5] * m[8]);
+}
+
+static double scale3(const double m[12])
+{
+  double a[12];
+  for (int i = 0; i < 12; i++)
+    a[i] = fabs(m[i]);
+  return a[0] * (a[5] * a[10] + a[6] * a[9]) + a[1] * (a[4] * a[10] + a[6] * a[8]) +
+         a[2] * (a[4] * a[9] + a[5] * a[8]);
+}
+
+/* World point whose object point is q, by Cramer's rule */
+static void world_point(const double m[12], const double q[3], double det, double p[3])
+{
+  double r[3] = {q[0] - m[3], q[1] - m[7], q[2] - m[11]};
+  for (int k = 0; k < 3; k++) {
+    double c[12];
+    memcpy(c, m, sizeof c);
+    for (int i = 0; i < 3; i++)
+      c[4 * i + k] = r[i];
+    p[k] = det3(c) / det;
+  }
+}
+
+static int by_value(const void *x, const void *y)
+{
+  double a = *(const double *)x, b = *(const double *)y;
+  return (a > b) - (a < b);
+}
+
+/* Times where the determinant, a cubic in t, has a turning point. Together
+   with the ends they hold the smallest |det| over [0, 1]. */
+static int det_turns(const float m0[12], const float m1[12], double out[2])
+{
+  double v[4], m[12];
+  for (int k = 0; k < 4; k++) {
+    matrix_at(m0, m1, k / 3.0, m);
+    v[k] = det3(m);
+  }
+  /* cubic through the four values, c0 + c1 t + c2 t^2 + c3 t^3 */
+  double c1 = (-11 * v[0] + 18 * v[1] - 9 * v[2] + 2 * v[3]) / 2;
+  double c2 = (18 * v[0] - 45 * v[1] + 36 * v[2] - 9 * v[3]) / 2;
+  double c3 = (-9 * v[0] + 27 * v[1] - 27 * v[2] + 9 * v[3]) / 2;
+  double a = 3 * c3, b = 2 * c2, c = c1;
+  int count = 0;
+  if (a == 0) {
+    if (b != 0)
+      out[count++] = -c / b;
+  } else {
+    double disc = b * b - 4 * a * c;
+    if (disc >= 0) {
+      out[count++] = (-b - sqrt(disc)) / (2 * a);
+      out[count++] = (-b + sqrt(disc)) / (2 * a);
+    }
+  }
+  int kept = 0;
+  for (int k = 0; k < count; k++)
+    if (out[k] > 0 && out[k] < 1)
+      out[kept++] = out[k];
+  return kept;
+}
+
+int xrt_instance_box(const float m0[12], const float m1[12], int motion, const float blas_lo[3],
+                     const float blas_hi[3], float lo[3], float hi[3])
+{
+  for (int i = 0; i < 12; i++)
+    if (!isfinite(m0[i]) || (motion && !isfinite(m1[i])))
+      return -1;
+  if (!motion)
+    m1 = m0;
+
+  static double times[MOTION_SAMPLES + 3];
+  int count = 0;
+  if (motion) {
+    for (int k = 0; k <= MOTION_SAMPLES; k++)
+      times[count++] = (double)k / MOTION_SAMPLES;
+    count += det_turns(m0, m1, &times[count]);
+    qsort(times, count, sizeof times[0], by_value);
+  } else {
+    times[count++] = 0;
+  }
+
+  double wlo[3] = {INFINITY, INFINITY, INFINITY}, whi[3] = {-INFINITY, -INFINITY, -INFINITY};
+  double step[3] = {0, 0, 0}, last[8][3];
+  int first_sign = 0;
+  for (int k = 0; k < count; k++) {
+    double m[12];
+    matrix_at(m0, m1, times[k], m);
+    double det = det3(m), scale = scale3(m);
+    int sign = (det > 0) - (det < 0);
+    if (k == 0)
+      first_sign = sign;
+    /* A near-singular pose is taken as singular, because the interpolation
+       is rounded in FP32 and its inverse is not well conditioned. */
+    if (sign == 0 || sign != first_sign || (motion && !(fabs(det) > 1e-2 * scale))) {
+      for (int a = 0; a < 3; a++) {
+        lo[a] = -INFINITY;
+        hi[a] = INFINITY;
+      }
+      return 1;
+    }
+    for (int corner = 0; corner < 8; corner++) {
+      double q[3] = {(corner & 1) ? blas_hi[0] : blas_lo[0], (corner & 2) ? blas_hi[1] : blas_lo[1],
+                     (corner & 4) ? blas_hi[2] : blas_lo[2]};
+      double p[3];
+      world_point(m, q, det, p);
+      for (int a = 0; a < 3; a++) {
+        wlo[a] = fmin(wlo[a], p[a]);
+        whi[a] = fmax(whi[a], p[a]);
+        if (k > 0)
+          step[a] = fmax(step[a], fabs(p[a] - last[corner][a]));
+        last[corner][a] = p[a];
+      }
+    }
+  }
+
+  /* Between two samples a corner moves by about one step, so the largest
+     step is added on each side on top of the margin of a static box. */
+  for (int a = 0; a < 3; a++) {
+    double margin =
+        step[a] + 1e-3 * (whi[a] - wlo[a]) + 1e-4 * (fabs(wlo[a]) + fabs(whi[a])) + 1e-6;
+    lo[a] = nextafterf((float)(wlo[a] - margin), -INFINITY);
+    hi[a] = nextafterf((float)(whi[a] + margin), INFINITY);
+  }
+  return 0;
+}
+
+/* MOTION RECORDS */
+
+enum { SHAPE_MIXED, SHAPE_TURN, SHAPE_MIRROR, SHAPE_EQUAL, SHAPE_BAD_M1, SHAPE_MOVING };
+
+static int parse_shape(const char *text)
+{
+  static const char *names[] = {"mixed", "turn", "mirror", "equal", "bad_m1", "moving"};
+  for (int k = 0; k < 6; k++)
+    if (!strcmp(text, names[k]))
+      return k;
+  fprintf(stderr, "case file: unknown motion shape '%s'\n", text);
+  exit(2);
+}
+
+/* r times a turn of up to 60 degrees about a random axis */
+static void nearby_rotation(uint64_t *rng, const double r[3][3], double out[3][3])
+{
+  double axis[3], n = 0;
+  for (int a = 0; a < 3; a++) {
+    axis[a] = uniform(rng, -1, 1);
+    n += axis[a] * axis[a];
+  }
+  n = sqrt(n) + 1e-12;
+  double angle = uniform(rng, 0, M_PI / 3), c = cos(angle), sn = sin(angle), turn[3][3];
+  for (int i = 0; i < 3; i++)
+    axis[i] /= n;
+  for (int i = 0; i < 3; i++)
+    for (int j = 0; j < 3; j++)
+      turn[i][j] = (i == j ? c : 0) + (1 - c) * axis[i] * axis[j];
+  turn[0][1] -= sn * axis[2]; turn[1][0] += sn * axis[2];
+  turn[0][2] += sn * axis[1]; turn[2][0] -= sn * axis[1];
+  turn[1][2] -= sn * axis[0]; turn[2][1] += sn * axis[0];
+  for (int i = 0; i < 3; i++)
+    for (int j = 0; j < 3; j++) {
+      out[i][j] = 0;
+      for (int k = 0; k < 3; k++)
+        out[i][j] += r[i][k] * turn[k][j];
+    }
+}
+
+static void spoil_matrix(uint64_t *rng, float m[12])
+{
+  static const uint32_t specials[] = {0x7FC00000u, 0xFFC00000u, 0x7F800001u, 0x7F800000u,
+                                      0xFF800000u};
+  m[xrt_rand(rng) % 12] = xrt_f32(specials[xrt_rand(rng) % 5]);
+}
+
+/* Pose at time 0 replaced or kept, and M1 from the shape. A mixed shape
+   keeps the sign of each scale at both ends except for a few mirror flips,
+   so most instances stay bounded. A moving shape is the mixed shape's
+   general motion alone, with no flip, so every instance stays bounded. */
+static void motion_matrices(uint64_t *rng, int shape, const double r[3][3], const double s[3],
+                            const double t[3], float m0[12], float m1[12])
+{
+  static const double identity[3][3] = {{1, 0, 0}, {0, 1, 0}, {0, 0, 1}};
+  static const double quarter[3][3] = {{0, 1, 0}, {-1, 0, 0}, {0, 0, 1}};
+  static const double ones[3] = {1, 1, 1}, mirrored[3] = {-1, 1, 1};
+  if (shape == SHAPE_MIXED) {
+    double pick = xrt_unit(rng);
+    shape = pick < 0.15 ? SHAPE_EQUAL : pick < 0.2 ? SHAPE_MIRROR : pick < 0.3 ? SHAPE_BAD_M1 : -1;
+  }
+  switch (shape) {
+  case SHAPE_TURN:
+    object_from_world(identity, ones, t, m0);
+    object_from_world(quarter, ones, t, m1);
+    return;
+  case SHAPE_MIRROR:
+    object_from_world(identity, ones, t, m0);
+    object_from_world(identity, mirrored, t, m1);
+    return;
+  case SHAPE_EQUAL:
+    memcpy(m1, m0, 12 * sizeof *m1);
+    return;
+  default:
+    break;
+  }
+  double r1[3][3], s1[3], t1[3];
+  nearby_rotation(rng, r, r1);
+  for (int a = 0; a < 3; a++) {
+    s1[a] = s[a] * uniform(rng, 0.7, 1.4);
+    if (shape != SHAPE_MOVING && chance(rng, 0.01))
+      s1[a] = -s1[a];
+    t1[a] = t[a] + uniform(rng, -0.6, 0.6);
+  }
+  object_from_world(r1, s1, t1, m1);
+  if (shape == SHAPE_BAD_M1)
+    spoil_matrix(rng, m1);
+}
+
+static const blas_t *blas_of(const blas_t *blas, int count, uint32_t root)
+{
+  for (int k = 0; k < count; k++)
+    if (blas[k].root == root)
+      return &blas[k];
+  return NULL;
+}
+
+/* Box of an instance item from the record bytes its reference names.
+   Records that are bad at every time keep the box of their drawn pose. */
+static void record_item_box(builder_t *b, item_t *item, const blas_t *blas, int num_blas,
+                            const float pose_lo[3], const float pose_hi[3])
+{
+  uint32_t ref = item->ref;
+  int motion = (ref & XRT_INST_MOTION) != 0;
+  uint32_t offset = ref & XRT_INST_OFFSET;
+  const uint8_t *record =
+      motion ? line_ptr(b, offset) : line_ptr(b, offset >> 1) + 64 * (offset & 1);
+  float m0[12], m1[12];
+  for (int i = 0; i < 12; i++) {
+    m0[i] = xrt_f32(record[4 * i] | record[4 * i + 1] << 8 | record[4 * i + 2] << 16 |
+                    (uint32_t)record[4 * i + 3] << 24);
+    m1[i] = motion ? xrt_f32(record[64 + 4 * i] | record[65 + 4 * i] << 8 |
+                             record[66 + 4 * i] << 16 | (uint32_t)record[67 + 4 * i] << 24)
+                   : m0[i];
+  }
+  uint32_t root = record[48] | record[49] << 8 | record[50] << 16 | (uint32_t)record[51] << 24;
+  const blas_t *target = blas_of(blas, num_blas, root);
+  if (!target) {
+    fprintf(stderr, "scene: instance record without a known BLAS root\n");
+    abort();
+  }
+  int result = xrt_instance_box(m0, m1, motion, target->lo, target->hi, item->lo, item->hi);
+  if (result < 0) {
+    memcpy(item->lo, pose_lo, sizeof item->lo);
+    memcpy(item->hi, pose_hi, sizeof item->hi);
+  }
+  /* an unbounded box is sorted by its drawn pose */
+  for (int a = 0; a < 3; a++)
+    item->centroid[a] = result > 0 ? 0.5f * (pose_lo[a] + pose_hi[a])
+                                   : 0.5f * (item->lo[a] + item->hi[a]);
+}
+
 /* CORRUPTIONS */
 
 static void set_child(builder_t *b, uint32_t node_line, int slot, uint32_t ref, const float lo[3],
@@ -1526,6 +1823,10 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
     double mask_random = xrt_cfg_num(cfg, "mask_random", 0);
     double spacing = xrt_cfg_num(cfg, "spacing", 3.0);
     int world_tris = (int)xrt_cfg_num(cfg, "world_tris", 0);
+    double motion = xrt_cfg_num(cfg, "motion", 0);
+    int shape = parse_shape(xrt_cfg_str(cfg, "motion_shape", "mixed"));
+    double mismatch = xrt_cfg_num(cfg, "motion_mismatch", 0);
+    double line_share = xrt_cfg_num(cfg, "line_share", 0);
     blas_t *blas = malloc(num_blas * sizeof *blas);
     for (int i = 0; i < num_blas; i++)
       blas[i] = build_blas(&b, blas_kind, i);
@@ -1534,9 +1835,19 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
     scene->num_blas = num_blas;
     scene->blas_lines = b.used_lines;
 
-    /* instance records, two a line */
+    /* Motion draws have their own stream, so the instances keep their
+       poses and every other draw whatever the motion keys say. */
+    uint64_t motion_rng = (uint64_t)xrt_cfg_num(cfg, "seed", 1) * 0xE7037ED1A0B428DBull + 999;
+    int *motion_line = malloc((num_inst + 1) * sizeof *motion_line);
+    int num_motion = 0;
+    for (int i = 0; i < num_inst; i++)
+      motion_line[i] = (motion > 0 && chance(&motion_rng, motion)) ? num_motion++ : -1;
+
+    /* instance records, two a line, then the motion records, one a line */
     uint32_t record_line = alloc_lines(&b, (num_inst + 1) / 2);
-    item_t *items = malloc((num_inst + world_tris + 8) * sizeof *items);
+    uint32_t motion_first = alloc_lines(&b, num_motion);
+    item_t *items = malloc((3 * num_inst + world_tris + 8) * sizeof *items);
+    float (*pose)[2][3] = malloc((num_inst + 1) * sizeof *pose);
     int side = (int)ceil(cbrt((double)num_inst));
     if (!strcmp(xrt_cfg_str(cfg, "layout", "cube"), "grid"))
       side = (int)ceil(sqrt((double)num_inst));
@@ -1579,6 +1890,11 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
 
       uint32_t half = (uint32_t)i;
       uint8_t *record = line_ptr(&b, record_line + half / 2) + 64 * (half % 2);
+      float m1[12];
+      if (motion_line[i] >= 0) {
+        motion_matrices(&motion_rng, shape, r, s, t, m, m1);
+        record = line_ptr(&b, motion_first + motion_line[i]);
+      }
       for (int k = 0; k < 12; k++)
         wrf(&record[4 * k], m[k]);
       wr32(&record[48], blas[which].root);
@@ -1599,8 +1915,41 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
       item->ref = (3u << 30) | (record_line * 2 + half);
       world_box(r, s, t, blas[which].lo, blas[which].hi, item->lo, item->hi);
       item_centroid(item);
+      memcpy(pose[i][0], item->lo, sizeof item->lo);
+      memcpy(pose[i][1], item->hi, sizeof item->hi);
+      if (motion_line[i] < 0)
+        continue;
+
+      /* The static half keeps a copy of the record for references of the
+         other kind. The bytes after M1 form the tail of a static record
+         with M1, so the upper half also reads as an instance. */
+      uint32_t line = motion_first + motion_line[i];
+      memcpy(line_ptr(&b, record_line + half / 2) + 64 * (half % 2), record, 64);
+      for (int k = 0; k < 12; k++)
+        wrf(&record[64 + 4 * k], m1[k]);
+      wr32(&record[112], blas[which].root);
+      record[116] = chance(&motion_rng, mask_random) ? (uint8_t)(1u << (xrt_rand(&motion_rng) % 8))
+                                                     : 0xFF;
+      record[117] = chance(&motion_rng, inst_flags) ? (uint8_t)(xrt_rand(&motion_rng) & 0x0F) : 0;
+      for (int k = 118; k < 128; k++)
+        record[k] = (uint8_t)xrt_rand(&motion_rng);
+      item->ref = (3u << 30) | XRT_INST_MOTION | line;
     }
     int count = num_inst;
+
+    /* references of the other kind, and motion lines also reached as a
+       record half and as a triangle line */
+    for (int i = 0; i < num_inst && motion > 0; i++) {
+      int other_kind = chance(&motion_rng, mismatch);
+      if (other_kind && motion_line[i] < 0)
+        items[i].ref = (3u << 30) | XRT_INST_MOTION | (record_line + i / 2);
+      else if (other_kind)
+        items[i].ref =
+            (3u << 30) | (2 * (motion_first + motion_line[i]) + (xrt_rand(&motion_rng) & 1));
+      if (other_kind || motion_line[i] >= 0)
+        record_item_box(&b, &items[i], blas, num_blas, pose[i][0], pose[i][1]);
+    }
+
     for (int i = 0; i < world_tris; i++) {
       float v[3][3], c[3];
       for (int a = 0; a < 3; a++)
@@ -1610,6 +1959,42 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
           v[k][a] = c[a] + (float)uniform(&rng, -0.6, 0.6);
       tri_item(&items[count++], v, next_prim_id(&b), 1);
     }
+    for (int i = 0; i < num_inst && line_share > 0; i++) {
+      if (motion_line[i] < 0 || !chance(&motion_rng, line_share))
+        continue;
+      uint32_t line = motion_first + motion_line[i];
+      const uint8_t *data = line_ptr(&b, line);
+      int finite = 1;
+      for (int k = 0; k < 28; k++)
+        finite &= isfinite(xrt_f32(data[4 * k] | data[4 * k + 1] << 8 | data[4 * k + 2] << 16 |
+                                   (uint32_t)data[4 * k + 3] << 24)) || (k >= 12 && k < 16);
+      if (!finite)
+        continue;
+      item_t *half_item = &items[count++];
+      memset(half_item, 0, sizeof *half_item);
+      half_item->kind = ITEM_INST;
+      half_item->ref = (3u << 30) | (2 * line + (xrt_rand(&motion_rng) & 1));
+      record_item_box(&b, half_item, blas, num_blas, pose[i][0], pose[i][1]);
+
+      item_t *tri_line = &items[count++];
+      memset(tri_line, 0, sizeof *tri_line);
+      tri_line->kind = ITEM_REF;
+      tri_line->ref = (1u << 30) | (1u << 28) | line;
+      for (int a = 0; a < 3; a++) {
+        tri_line->lo[a] = INFINITY;
+        tri_line->hi[a] = -INFINITY;
+      }
+      for (int slot = 0; slot < 2; slot++)
+        for (int k = 0; k < 3; k++)
+          for (int a = 0; a < 3; a++) {
+            const uint8_t *p = data + 64 * slot + 12 * k + 4 * a;
+            float v = xrt_f32(p[0] | p[1] << 8 | p[2] << 16 | (uint32_t)p[3] << 24);
+            tri_line->lo[a] = fminf(tri_line->lo[a], v);
+            tri_line->hi[a] = fmaxf(tri_line->hi[a], v);
+          }
+      item_centroid(tri_line);
+      scene->num_triangles += 2;
+    }
     /* one item a TLAS leaf, so world triangles stay single too */
     int tlas_first_node = b.num_nodes;
     uint64_t lines_before = b.used_lines;
@@ -1617,12 +2002,39 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
     int saved_leaf = b.leaf_max, saved_branch = b.branch;
     b.leaf_max = 1;
     b.branch = (int)xrt_cfg_num(cfg, "tlas_branch", 4);
+    /* Rays of a motion case aim at the box that the static scene of the
+       same poses would have, so they are the rays of that scene. The
+       static TLAS is built and dropped, and the real one starts from the
+       same random state. */
+    float pose_lo[3], pose_hi[3];
+    if (motion > 0) {
+      item_t *shadow = malloc((num_inst + world_tris + 1) * sizeof *shadow);
+      memcpy(shadow, items, (num_inst + world_tris) * sizeof *shadow);
+      for (int i = 0; i < num_inst; i++) {
+        memcpy(shadow[i].lo, pose[i][0], sizeof shadow[i].lo);
+        memcpy(shadow[i].hi, pose[i][1], sizeof shadow[i].hi);
+        item_centroid(&shadow[i]);
+      }
+      uint64_t saved_rng = rng, saved_lines = b.used_lines;
+      int saved_nodes = b.num_nodes, saved_tris = scene->num_triangles;
+      build(&b, shadow, num_inst + world_tris, 0, pose_lo, pose_hi);
+      memset(line_ptr(&b, (uint32_t)saved_lines), 0, (b.used_lines - saved_lines) * 128);
+      rng = saved_rng;
+      b.used_lines = saved_lines;
+      b.num_nodes = saved_nodes;
+      scene->num_triangles = saved_tris;
+      free(shadow);
+    }
     scene->tlas_root = build(&b, items, count, 0, lo, hi);
     scene->tlas_root = convert_tree(&b, scene->tlas_root, tlas_format);
     list_formats(&b);
     b.leaf_max = saved_leaf;
     b.branch = saved_branch;
     scene->tlas_lines = b.used_lines - lines_before + (num_inst + 1) / 2;
+    if (motion > 0) {
+      memcpy(lo, pose_lo, sizeof lo);
+      memcpy(hi, pose_hi, sizeof hi);
+    }
     memcpy(scene->bounds_lo, lo, sizeof lo);
     memcpy(scene->bounds_hi, hi, sizeof hi);
     scene->num_instances = num_inst;
@@ -1656,6 +2068,8 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
     }
     free(items);
     free(blas);
+    free(motion_line);
+    free(pose);
   }
 
   /* layout: scene, spill area, a few spare lines */
@@ -1879,8 +2293,54 @@ static void malform(xrt_ray_t *ray, uint64_t *rng)
   }
 }
 
+/* RAY TIMES */
+
+enum { TIME_MIXED, TIME_ZERO, TIME_ONE, TIME_NEGZERO, TIME_HALF, TIME_RANDOM, TIME_MIRROR };
+
+static int parse_time(const char *text)
+{
+  static const char *names[] = {"mixed", "zero", "one", "negzero", "half", "random", "mirror"};
+  for (int k = 0; k < 7; k++)
+    if (!strcmp(text, names[k]))
+      return k;
+  fprintf(stderr, "case file: unknown ray time '%s'\n", text);
+  exit(2);
+}
+
+static float draw_time(uint64_t *rng, int kind)
+{
+  if (kind == TIME_MIXED) {
+    int pick = (int)(xrt_rand(rng) % 8);
+    kind = pick < 4 ? TIME_ZERO + pick : TIME_RANDOM;
+  }
+  switch (kind) {
+  case TIME_ZERO: return 0.0f;
+  case TIME_ONE: return 1.0f;
+  case TIME_NEGZERO: return -0.0f;
+  case TIME_HALF: return 0.5f;
+  case TIME_MIRROR: return xrt_f32(0x3F000000u + (xrt_rand(rng) % 5) - 2);
+  default: return (float)xrt_unit(rng);
+  }
+}
+
+static float bad_time(uint64_t *rng)
+{
+  static const uint32_t values[] = {
+      0x7FC00000u, 0xFFC00000u, 0x7F800001u, 0x7FBFFFFFu,  /* NaNs */
+      0x7F800000u, 0xFF800000u,                            /* infinities */
+      0x80000001u, 0xBF000000u, 0xBF800000u, 0xFF7FFFFFu,  /* below zero */
+      0x3F800001u, 0x3FC00000u, 0x40000000u, 0x7F7FFFFFu,  /* above one */
+  };
+  return xrt_f32(values[xrt_rand(rng) % (sizeof values / sizeof values[0])]);
+}
+
 void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t *cfg)
 {
+  /* times come from their own stream, so the other draws of every ray
+     stay as they were before rays had a time */
+  uint64_t time_rng = (uint64_t)xrt_cfg_num(cfg, "seed", 1) * 0x8EBC6AF09C88C6E3ull + 31337;
+  int time_kind = parse_time(xrt_cfg_str(cfg, "ray_time", "mixed"));
+  double bad_times = xrt_cfg_num(cfg, "bad_time", 0);
   uint64_t rng = (uint64_t)xrt_cfg_num(cfg, "seed", 1) * 0xD1B54A32D192ED03ull + 777;
   for (int i = 0; i < 4; i++)
     xrt_rand(&rng);
@@ -1913,6 +2373,9 @@ void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t
                      : 0;
     ray->tmin = chance(&rng, 0.7) ? 0.0f : (float)uniform(&rng, 0, 0.2 * extent);
     ray->tmax = INFINITY;
+    ray->time = draw_time(&time_rng, time_kind);
+    if (bad_times > 0 && chance(&time_rng, bad_times))
+      ray->time = bad_time(&time_rng);
 
     if (!strcmp(kind, "watertight") && scene->num_targets) {
       /* from outside, through a vertex or an edge point, within 60 degrees
@@ -2002,8 +2465,20 @@ void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t
     }
     if (mask_zero > 0 && chance(&rng, mask_zero))
       ray->mask = 0;
-    if (chance(&rng, malformed))
+    /* A bad time is a seventh malformed kind. It replaces the drawn faults
+       of one malformed ray in seven and joins them in one of eight others,
+       where the order of Status codes decides. */
+    if (chance(&rng, malformed)) {
+      xrt_ray_t drawn = *ray;
       malform(ray, &rng);
+      int pick = (int)(xrt_rand(&time_rng) % 56);
+      if (pick < 8) {
+        *ray = drawn;
+        ray->time = bad_time(&time_rng);
+      } else if (pick < 14) {
+        ray->time = bad_time(&time_rng);
+      }
+    }
   }
 }
 
@@ -2102,15 +2577,22 @@ static void brute_ref(brute_t *bf, uint32_t ref, int blas, const xrt_consts_t *c
     bf->uncheckable = 1;
     return;
   }
-  uint32_t inst = ref & 0x3FFFFFFF;
-  if (bf->env->read_line(bf->env->context, inst >> 1, data)) {
+  int motion = (ref & XRT_INST_MOTION) != 0;
+  uint32_t offset = ref & XRT_INST_OFFSET;
+  if (bf->env->read_line(bf->env->context, motion ? offset : offset >> 1, data)) {
     bf->uncheckable = 1;
     return;
   }
-  const uint8_t *record = &data[(inst & 1) * 64];
+  const uint8_t *record = &data[(!motion && (offset & 1)) * 64];
   float m[12];
   for (int i = 0; i < 12; i++)
     m[i] = xrt_f32(rd32(&record[4 * i]));
+  if (motion) {
+    float m1[12];
+    for (int i = 0; i < 12; i++)
+      m1[i] = xrt_f32(rd32(&record[64 + 4 * i]));
+    xrt_interpolate(m, m1, bf->ray->time, xrt_fsub(1.0f, bf->ray->time), m);
+  }
   xrt_consts_t object;
   if (xrt_inst_transform(m, record[52], bf->ray, bf->ray->origin, bf->ray->dir, &object))
     return;
@@ -2157,6 +2639,9 @@ int xrt_check_rays(const xrt_env_t *env, const xrt_scene_t *scene, const xrt_ray
     stats->wide_inverted_entered += w->wide_inverted_entered;
     stats->wide_entered |= w->wide_entered;
     stats->wide_events |= w->wide_events;
+    stats->motion_records += w->motion_records;
+    stats->motion_entered += w->motion_entered;
+    stats->motion_bad += w->motion_bad;
     if (w->max_pushes > stats->max_pushes)
       stats->max_pushes = w->max_pushes;
     if (w->max_depth > stats->max_depth)

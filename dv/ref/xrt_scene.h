@@ -69,12 +69,19 @@ void xrt_scene_env(xrt_env_t *env, xrt_scene_t *scene, const xrt_cfg_t *cfg);
 /* Spill blocks of a slot that lie outside the window, one bit each */
 uint32_t xrt_scene_spill_outside(const xrt_scene_t *scene, int slot);
 
+/* World box of an instance over every time of the frame, from the matrices
+   as stored: M0 alone for a static reference, M(t) for t in [0, 1] for a
+   motion one. Returns 0 with a finite box, 1 when M(t) is singular somewhere
+   (the box is infinite), or -1 when a matrix element is not finite. */
+int xrt_instance_box(const float m0[12], const float m1[12], int motion, const float blas_lo[3],
+                     const float blas_hi[3], float lo[3], float hi[3]);
+
 /* Brute force over every reachable triangle. Returns -1 when the ray can see a
    candidate (no check possible), else the number of hits, with the smallest t. */
 int xrt_brute_force(const xrt_env_t *env, const xrt_ray_t *ray, float *t_min);
 
 typedef struct {
-  long status[16];
+  long status[XRT_NUM_STATUS];
   long candidates;
   long visits;
   long brute_checked;
@@ -87,6 +94,9 @@ typedef struct {
   int max_pushes;      /* most pushes of one node step */
   uint32_t wide_entered;
   uint32_t wide_events;
+  long motion_records;  /* motion records read */
+  long motion_entered;
+  long motion_bad;
 } xrt_stats_t;
 
 /* Model run of a ray set with every self-check. Returns the number of errors. */
