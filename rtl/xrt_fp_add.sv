@@ -1,7 +1,9 @@
 // FP32 adder, round to nearest even with subnormals.
 module xrt_fp_add
   import xrt_fp_pkg::*;
-(
+#(
+    parameter int STAGES = FP_ADD_LAT  // 3, or 2 with the sum and the rounding in one stage each
+) (
     input  logic  clk,
     input  fp32_t a,
     input  fp32_t b,
@@ -14,6 +16,28 @@ module xrt_fp_add
   localparam int ALIGN_MAX = SIG_W + 2;  // the whole significand lands in sticky
   localparam int ZEROS_W = 5;
   localparam int PACK_W = 33;
+
+  // Stage boundaries, placed by STAGES
+  typedef struct packed {
+    logic nan;
+    logic infinite;
+    logic inf_sign;
+    logic sign;
+    logic subtract;
+    logic [FP32_EXP_W-1:0] exp;
+    logic [SIG_W-1:0] larger_sig;
+    logic [ALIGN_W-1:0] smaller_sig;
+  } align_t;
+
+  typedef struct packed {
+    logic nan;
+    logic infinite;
+    logic inf_sign;
+    logic sign;
+    logic subtract;
+    logic [FP32_EXP_W-1:0] exp;
+    logic [SUM_W-1:0] total;
+  } sum_t;
 
   // STAGE 1: ORDER AND ALIGN
   logic a_nan;
@@ -36,14 +60,8 @@ module xrt_fp_add
   logic [SIG_W+ALIGN_MAX-1:0] smaller_wide;
   logic [ALIGN_W-1:0] smaller_aligned;
 
-  logic s1_nan;
-  logic s1_inf;
-  logic s1_inf_sign;
-  logic s1_sign;
-  logic s1_subtract;
-  logic [FP32_EXP_W-1:0] s1_exp;
-  logic [SIG_W-1:0] s1_larger_sig;
-  logic [ALIGN_W-1:0] s1_smaller_sig;
+  align_t align_next;
+  align_t s1;
 
   always_comb begin
     a_nan = fp_is_nan(a);
@@ -72,19 +90,30 @@ module xrt_fp_add
     };
   end
 
-  always_ff @(posedge clk) begin
-    s1_nan <= a_nan || b_nan || (a_inf && b_inf && (a[31] != b[31]));
-    s1_inf <= a_inf || b_inf;
-    s1_inf_sign <= a_inf ? a[31] : b[31];
-    s1_sign <= larger[31];
-    s1_subtract <= a[31] != b[31];
-    s1_exp <= larger_exp;
-    s1_larger_sig <= {larger[30:23] != '0, larger[22:0]};
-    s1_smaller_sig <= smaller_aligned;
+  always_comb begin
+    align_next.nan = a_nan || b_nan || (a_inf && b_inf && (a[31] != b[31]));
+    align_next.infinite = a_inf || b_inf;
+    align_next.inf_sign = a_inf ? a[31] : b[31];
+    align_next.sign = larger[31];
+    align_next.subtract = a[31] != b[31];
+    align_next.exp = larger_exp;
+    align_next.larger_sig = {larger[30:23] != '0, larger[22:0]};
+    align_next.smaller_sig = smaller_aligned;
+  end
+
+  if (STAGES == 3) begin : g_align_reg
+    always_ff @(posedge clk) begin
+      s1 <= align_next;
+    end
+  end else begin : g_align_wire
+    assign s1 = align_next;
   end
 
   // STAGE 2: ADD AND COUNT LEADING ZEROS
+  // The two-stage build registers the sum ahead of the count instead.
   logic [SUM_W-1:0] sum;
+  sum_t sum_next;
+  sum_t summed;
   logic [ZEROS_W-1:0] zeros;
   logic [FP32_EXP_W-1:0] left_limit;
 
@@ -98,34 +127,63 @@ module xrt_fp_add
   logic [ZEROS_W-1:0] s2_left_shift;
 
   always_comb begin
-    if (s1_subtract) begin
-      sum = {1'b0, s1_larger_sig, GUARD_W'(0)} - {1'b0, s1_smaller_sig};
+    if (s1.subtract) begin
+      sum = {1'b0, s1.larger_sig, GUARD_W'(0)} - {1'b0, s1.smaller_sig};
     end else begin
-      sum = {1'b0, s1_larger_sig, GUARD_W'(0)} + {1'b0, s1_smaller_sig};
+      sum = {1'b0, s1.larger_sig, GUARD_W'(0)} + {1'b0, s1.smaller_sig};
     end
+    sum_next.nan = s1.nan;
+    sum_next.infinite = s1.infinite;
+    sum_next.inf_sign = s1.inf_sign;
+    sum_next.sign = s1.sign;
+    sum_next.subtract = s1.subtract;
+    sum_next.exp = s1.exp;
+    sum_next.total = sum;
+  end
+
+  if (STAGES == 3) begin : g_sum_wire
+    assign summed = sum_next;
+  end else begin : g_sum_reg
+    always_ff @(posedge clk) begin
+      summed <= sum_next;
+    end
+  end
+
+  always_comb begin
     zeros = ZEROS_W'(ALIGN_W);
     for (int i = 0; i < ALIGN_W; i++) begin
-      if (sum[i]) begin
+      if (summed.total[i]) begin
         zeros = ZEROS_W'(ALIGN_W - 1 - i);
       end
     end
 
     // stop at the smallest exponent, the result is then subnormal
-    left_limit = s1_exp - 8'd1;
+    left_limit = summed.exp - 8'd1;
     if (8'(zeros) > left_limit) begin
       zeros = left_limit[ZEROS_W-1:0];
     end
   end
 
-  always_ff @(posedge clk) begin
-    s2_nan <= s1_nan;
-    s2_inf <= s1_inf;
-    s2_inf_sign <= s1_inf_sign;
-    s2_sign <= s1_sign;
-    s2_subtract <= s1_subtract;
-    s2_exp <= s1_exp;
-    s2_sum <= sum;
-    s2_left_shift <= zeros;
+  if (STAGES == 3) begin : g_count_reg
+    always_ff @(posedge clk) begin
+      s2_nan <= summed.nan;
+      s2_inf <= summed.infinite;
+      s2_inf_sign <= summed.inf_sign;
+      s2_sign <= summed.sign;
+      s2_subtract <= summed.subtract;
+      s2_exp <= summed.exp;
+      s2_sum <= summed.total;
+      s2_left_shift <= zeros;
+    end
+  end else begin : g_count_wire
+    assign s2_nan = summed.nan;
+    assign s2_inf = summed.infinite;
+    assign s2_inf_sign = summed.inf_sign;
+    assign s2_sign = summed.sign;
+    assign s2_subtract = summed.subtract;
+    assign s2_exp = summed.exp;
+    assign s2_sum = summed.total;
+    assign s2_left_shift = zeros;
   end
 
   // STAGE 3: NORMALIZE, ROUND, PACK
@@ -170,6 +228,10 @@ module xrt_fp_add
 
   always_ff @(posedge clk) begin
     y <= result;
+  end
+
+  if (STAGES != 2 && STAGES != 3) begin : g_bad_stages
+    $error("an FP32 adder has two or three stages, not %0d", STAGES);
   end
 
 `ifndef SYNTHESIS

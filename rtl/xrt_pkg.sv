@@ -34,7 +34,7 @@ package xrt_pkg;
       errlog_depth: 32,
       box_fifo_depth: 36,
       tri_fifo_depth: 64,
-      xform_fifo_depth: 48
+      xform_fifo_depth: 50
   };
 
   // Small sizes for proofs, layout trials and fast unit tests. The shipped
@@ -53,7 +53,7 @@ package xrt_pkg;
       errlog_depth: 8,
       box_fifo_depth: 36,
       tri_fifo_depth: 64,
-      xform_fifo_depth: 48
+      xform_fifo_depth: 50
   };
   /* verilator lint_on UNUSEDPARAM */
 

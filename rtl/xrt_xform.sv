@@ -1,4 +1,4 @@
-// Instance transform: mask test, matrix check, object ray and its constants.
+// Instance transform: mask test, matrix interpolation and check, object ray and its constants.
 module xrt_xform
   import xrt_pkg::*;
   import xrt_fp_pkg::*;
@@ -15,15 +15,20 @@ module xrt_xform
     output ray_wr_t    obj_wr
 );
 
-  // Object direction, reciprocal, select, shear multiply, output register
-  localparam int DIR_LAT = FP_MUL_LAT + 2 * FP_ADD_LAT;
-  localparam int ORIGIN_LAT = FP_MUL_LAT + 3 * FP_ADD_LAT;
-  localparam int CHECK_LAT = 2 * FP_MUL_LAT + 3 * FP_ADD_LAT + 1;
-  localparam int XFORM_LAT = DIR_LAT + FP_RCP_LAT + 1 + XF_MUL_LAT + 1;
+  // Interpolation, object direction, reciprocal, shear multiply, record register
+  localparam int INTERP_ADD_STAGES = 2;
+  localparam int INTERP_LAT = FP_MUL_LAT + INTERP_ADD_STAGES;
+  localparam int DIR_LAT = INTERP_LAT + FP_MUL_LAT + 2 * FP_ADD_LAT;
+  localparam int ORIGIN_LAT = INTERP_LAT + FP_MUL_LAT + 3 * FP_ADD_LAT;
+  localparam int CHECK_LAT = INTERP_LAT + 2 * FP_MUL_LAT + 3 * FP_ADD_LAT + 1;
+  localparam int XFORM_LAT = DIR_LAT + FP_RCP_LAT + XF_MUL_LAT + 1;
   localparam int LAST = XFORM_LAT - 1;  // cycle of the output stage logic
-  localparam int PIPE_LAT = XFORM_LAT + 1;  // with the input register
+  localparam int RECORD_GAP = 2;  // cycles from a result to its object record write
+  localparam int RESULT_AT = XFORM_LAT - RECORD_GAP;  // cycle of the result logic
+  localparam int RESULT_LAT = RESULT_AT + 1;  // in_valid to out_valid
 
-  localparam int SIDE_DELAY = LAST;
+  localparam int SIDE_DELAY = RESULT_AT;
+  localparam int RAY_SIDE_DELAY = LAST;
   localparam int CHECK_DELAY = LAST - CHECK_LAT;
   localparam int ORIGIN_DELAY = LAST - ORIGIN_LAT;
   localparam int DIR_DELAY = LAST - DIR_LAT;
@@ -31,6 +36,7 @@ module xrt_xform
   localparam int RCP_DELAY = LAST - DIR_LAT - FP_RCP_LAT;
   localparam int SHEAR_Z_DELAY = XF_MUL_LAT;
 
+  // Fields for the result, then those that only the object record needs
   typedef struct packed {
     slot_t slot;
     logic [INST_W-1:0] inst_id;
@@ -38,10 +44,18 @@ module xrt_xform
     logic [USER_W-1:0] user_id;
     logic [7:0] inst_flags;
     logic masked;
+  } side_t;
+
+  typedef struct packed {
     fp32_t tmin;
     ray_flags_t flags;
     logic [7:0] mask;
-  } side_t;
+  } ray_side_t;
+
+  typedef struct packed {
+    slot_t slot;
+    logic [7:0] inst_flags;
+  } record_side_t;
 
   typedef struct packed {
     logic [1:0] kx;
@@ -106,19 +120,21 @@ module xrt_xform
   end
 
   // VALID PIPE
-  logic [XFORM_LAT-1:0] valid_pipe;
+  logic [RESULT_AT-1:0] valid_pipe;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_pipe <= '0;
     end else begin
-      valid_pipe <= {valid_pipe[XFORM_LAT-2:0], in_valid_q};
+      valid_pipe <= {valid_pipe[RESULT_AT-2:0], in_valid_q};
     end
   end
 
   // SIDE FIELDS
   side_t in_side;
   side_t [SIDE_DELAY-1:0] side_pipe;
+  ray_side_t in_ray_side;
+  ray_side_t [RAY_SIDE_DELAY-1:0] ray_side_pipe;
 
   always_comb begin
     in_side.slot = in_q.slot;
@@ -127,13 +143,36 @@ module xrt_xform
     in_side.user_id = in_q.inst.user_id;
     in_side.inst_flags = in_q.inst.flags;
     in_side.masked = (in_q.inst.mask & in_q.mask) == '0;
-    in_side.tmin = in_q.tmin;
-    in_side.flags = in_q.flags;
-    in_side.mask = in_q.mask;
+    in_ray_side.tmin = in_q.tmin;
+    in_ray_side.flags = in_q.flags;
+    in_ray_side.mask = in_q.mask;
   end
 
   always_ff @(posedge clk) begin
     side_pipe <= {side_pipe[SIDE_DELAY-2:0], in_side};
+    ray_side_pipe <= {ray_side_pipe[RAY_SIDE_DELAY-2:0], in_ray_side};
+  end
+
+  // INTERPOLATION
+  // The world ray waits beside the interpolation for the apply.
+  fp32_t [11:0] matrix;
+  fp32_t [INTERP_LAT-1:0][2:0] ray_origin_pipe;
+  fp32_t [INTERP_LAT-1:0][2:0] ray_dir_pipe;
+
+  xrt_xform_interp #(
+      .ADD_STAGES(INTERP_ADD_STAGES)
+  ) u_interp (
+      .clk    (clk),
+      .motion (in_q.motion),
+      .matrix0(in_q.inst.matrix),
+      .matrix1(in_q.matrix1),
+      .time_in(in_q.ray_time),
+      .matrix (matrix)
+  );
+
+  always_ff @(posedge clk) begin
+    ray_origin_pipe <= {ray_origin_pipe[INTERP_LAT-2:0], in_q.origin};
+    ray_dir_pipe <= {ray_dir_pipe[INTERP_LAT-2:0], in_q.dir};
   end
 
   // MATRIX CHECK
@@ -142,7 +181,7 @@ module xrt_xform
 
   xrt_xform_check u_check (
       .clk      (clk),
-      .matrix   (in_q.inst.matrix),
+      .matrix   (matrix),
       .matrix_ok(matrix_ok)
   );
 
@@ -158,9 +197,9 @@ module xrt_xform
 
   xrt_xform_apply u_apply (
       .clk          (clk),
-      .matrix       (in_q.inst.matrix),
-      .origin       (in_q.origin),
-      .dir          (in_q.dir),
+      .matrix       (matrix),
+      .origin       (ray_origin_pipe[INTERP_LAT-1]),
+      .dir          (ray_dir_pipe[INTERP_LAT-1]),
       .object_dir   (object_dir),
       .object_origin(object_origin)
   );
@@ -174,7 +213,7 @@ module xrt_xform
   axes_t dir_axes;
   xf_t [1:0] shear_operand;
   axes_t [AXES_DELAY-1:0] axes_pipe;
-  xf_t [FP_RCP_LAT:0][1:0] shear_operand_pipe;
+  xf_t [FP_RCP_LAT-1:0][1:0] shear_operand_pipe;
   xf_t [2:0] rcp;
   fp32_t [2:0] unused_rcp_fp32;
   xf_t [RCP_DELAY-1:0][2:0] rcp_pipe;
@@ -192,7 +231,7 @@ module xrt_xform
 
   always_ff @(posedge clk) begin
     axes_pipe <= {axes_pipe[AXES_DELAY-2:0], dir_axes};
-    shear_operand_pipe <= {shear_operand_pipe[FP_RCP_LAT-1:0], shear_operand};
+    shear_operand_pipe <= {shear_operand_pipe[FP_RCP_LAT-2:0], shear_operand};
   end
 
   for (genvar a = 0; a < 3; a++) begin : g_rcp
@@ -209,56 +248,105 @@ module xrt_xform
   end
 
   // SHEAR
+  // The reciprocal of the major axis is picked in front of the multiplier,
+  // whose first stage has room for the select.
   xf_t select_rcp;
   xf_t [1:0] shear_xf;
   xf_t [SHEAR_Z_DELAY-1:0] shear_z_pipe;
 
+  assign select_rcp = xf_component(rcp, axes_pipe[FP_RCP_LAT-1].kz);
+
   always_ff @(posedge clk) begin
-    select_rcp   <= xf_component(rcp, axes_pipe[FP_RCP_LAT-1].kz);
     shear_z_pipe <= {shear_z_pipe[SHEAR_Z_DELAY-2:0], select_rcp};
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_shear
     xrt_xf_mul u_shear (
         .clk(clk),
-        .a  (shear_operand_pipe[FP_RCP_LAT][k]),
+        .a  (shear_operand_pipe[FP_RCP_LAT-1][k]),
         .b  (select_rcp),
         .y  (shear_xf[k])
     );
   end
 
   // RESULT
-  side_t last_side;
-  axes_t last_axes;
-  fp32_t [2:0] last_origin;
-  fp32_t [2:0] last_dir;
+  // The result needs only the mask, the check and the object ray, so it is
+  // formed RECORD_GAP - 1 cycles ahead of the object record and leaves the
+  // unit without a register. Traversal control registers it in its FIFO.
+  // Fetch S2 reads the object record no sooner than five cycles after the
+  // result leaves, and the record is written RECORD_GAP cycles after it.
+  side_t result_side;
+  fp32_t [2:0] result_origin;
+  fp32_t [2:0] result_dir;
   logic object_bad;
   xform_result_e result;
-  ray_rec_t object_rec;
+  logic [RECORD_GAP-2:0] enter_pipe;
 
-  assign last_side = side_pipe[SIDE_DELAY-1];
-  assign last_axes = axes_pipe[AXES_DELAY-1];
-  assign last_origin = origin_pipe[ORIGIN_DELAY-1];
-  assign last_dir = dir_pipe[DIR_DELAY-1];
+  assign result_side = side_pipe[SIDE_DELAY-1];
+  assign result_origin = origin_pipe[ORIGIN_DELAY-RECORD_GAP];
+  assign result_dir = dir_pipe[DIR_DELAY-RECORD_GAP];
 
   always_comb begin
-    object_bad = fp_is_zero(last_dir[0]) && fp_is_zero(last_dir[1]) && fp_is_zero(last_dir[2]);
+    object_bad = fp_is_zero(result_dir[0]) && fp_is_zero(result_dir[1]) &&
+        fp_is_zero(result_dir[2]);
     for (int a = 0; a < 3; a++) begin
-      if (fp_bad(last_origin[a]) || fp_bad(last_dir[a])) begin
+      if (fp_bad(result_origin[a]) || fp_bad(result_dir[a])) begin
         object_bad = 1'b1;
       end
     end
 
-    if (last_side.masked) begin
+    if (result_side.masked) begin
       result = XF_MASKED;
-    end else if (!matrix_ok_pipe[CHECK_DELAY-1] || object_bad) begin
+    end else if (!matrix_ok_pipe[CHECK_DELAY-RECORD_GAP] || object_bad) begin
       result = XF_BAD;
     end else begin
       result = XF_ENTER;
     end
+  end
 
-    object_rec.origin = last_origin;
-    object_rec.dir = last_dir;
+  assign out_valid = valid_pipe[RESULT_AT-1];
+
+  always_comb begin
+    out_data.slot = result_side.slot;
+    out_data.result = result;
+    out_data.blas_root = result_side.blas_root;
+    out_data.inst_id = result_side.inst_id;
+    out_data.user_id = result_side.user_id;
+    out_data.inst_flags = result_side.inst_flags;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enter_pipe <= '0;
+    end else begin
+      enter_pipe[0] <= out_valid && (result == XF_ENTER);
+      for (int i = 1; i < RECORD_GAP - 1; i++) begin
+        enter_pipe[i] <= enter_pipe[i-1];
+      end
+    end
+  end
+
+  // OBJECT RECORD
+  record_side_t [RECORD_GAP-2:0] record_side_pipe;
+  record_side_t record_side;
+  ray_side_t last_ray_side;
+  axes_t last_axes;
+  ray_rec_t object_rec;
+
+  always_ff @(posedge clk) begin
+    record_side_pipe[0] <= '{slot: result_side.slot, inst_flags: result_side.inst_flags};
+    for (int i = 1; i < RECORD_GAP - 1; i++) begin
+      record_side_pipe[i] <= record_side_pipe[i-1];
+    end
+  end
+
+  assign record_side = record_side_pipe[RECORD_GAP-2];
+  assign last_ray_side = ray_side_pipe[RAY_SIDE_DELAY-1];
+  assign last_axes = axes_pipe[AXES_DELAY-1];
+
+  always_comb begin
+    object_rec.origin = origin_pipe[ORIGIN_DELAY-1];
+    object_rec.dir = dir_pipe[DIR_DELAY-1];
     object_rec.rcp = rcp_pipe[RCP_DELAY-1];
     object_rec.kx = last_axes.kx;
     object_rec.ky = last_axes.ky;
@@ -266,44 +354,40 @@ module xrt_xform
     object_rec.shear_x = xf_to_fp(shear_xf[0]);
     object_rec.shear_y = xf_to_fp(shear_xf[1]);
     object_rec.shear_z = shear_z_pipe[SHEAR_Z_DELAY-1];
-    object_rec.tmin = last_side.tmin;
-    object_rec.flags = last_side.flags;
-    object_rec.mask = last_side.mask;
-    object_rec.inst_flags = last_side.inst_flags;
+    object_rec.tmin = last_ray_side.tmin;
+    object_rec.flags = last_ray_side.flags;
+    object_rec.mask = last_ray_side.mask;
+    object_rec.inst_flags = record_side.inst_flags;
   end
 
-  // OUTPUT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid <= 1'b0;
       obj_wr_valid <= 1'b0;
     end else begin
-      out_valid <= valid_pipe[XFORM_LAT-2];
-      obj_wr_valid <= valid_pipe[XFORM_LAT-2] && (result == XF_ENTER);
+      obj_wr_valid <= enter_pipe[RECORD_GAP-2];
     end
   end
 
   always_ff @(posedge clk) begin
-    out_data.slot <= last_side.slot;
-    out_data.result <= result;
-    out_data.blas_root <= last_side.blas_root;
-    out_data.inst_id <= last_side.inst_id;
-    out_data.user_id <= last_side.user_id;
-    out_data.inst_flags <= last_side.inst_flags;
-    obj_wr.slot <= last_side.slot;
-    obj_wr.rec <= object_rec;
+    obj_wr.slot <= record_side.slot;
+    obj_wr.rec  <= object_rec;
   end
 
 `ifndef SYNTHESIS
   // ASSERTIONS
   // The disable condition reads rst_n as data, which is harmless in checks.
   /* verilator lint_off SYNCASYNCNET */
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##PIPE_LAT out_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |-> ##PIPE_LAT !out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##RESULT_LAT out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |-> ##RESULT_LAT !out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) obj_wr_valid |-> $past(
+      out_valid, RECORD_GAP
+  ) && ($past(
+      out_data.result, RECORD_GAP
+  ) == XF_ENTER) && (obj_wr.slot == $past(
+      out_data.slot, RECORD_GAP
+  )));
   assert property (@(posedge clk) disable iff (!rst_n)
-      obj_wr_valid |-> out_valid && out_data.result == XF_ENTER && obj_wr.slot == out_data.slot);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && out_data.result == XF_ENTER |-> obj_wr_valid);
+      out_valid && (out_data.result == XF_ENTER) |-> ##RECORD_GAP obj_wr_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid |-> 32'(in_data.slot) < CFG.num_slots);
   /* verilator lint_on SYNCASYNCNET */

@@ -11,6 +11,13 @@ module tb_xform;
     int id,
     int element
   );
+  import "DPI-C" function int xf_case_motion(int id);
+  import "DPI-C" function int unsigned xf_case_matrix1(
+    int id,
+    int element
+  );
+  import "DPI-C" function int unsigned xf_case_time(int id);
+  import "DPI-C" function int unsigned xf_case_w0(int id);
   import "DPI-C" function int unsigned xf_case_root(int id);
   import "DPI-C" function int unsigned xf_case_inst_mask(int id);
   import "DPI-C" function int unsigned xf_case_inst_flags(int id);
@@ -48,11 +55,14 @@ module tb_xform;
   import "DPI-C" function longint unsigned xf_case_shear_z(int id);
   import "DPI-C" function void xform_report();
   import "DPI-C" function int xform_tie_count(int pattern);
+  import "DPI-C" function int xform_motion_count(int result);
 
   localparam int RANDOM_CASES = 50_000;
   localparam int RESET_AT = 25_000;
   localparam longint unsigned SEED = 64'h0F0F_5EED_0000_0003;
   localparam int DRAIN_LIMIT = 100;
+  localparam int PIPE_LATENCY = 25;  // in_valid to out_valid, motion and static alike
+  localparam int RECORD_GAP = 2;  // out_valid to obj_wr_valid of an entered instance
 
   logic clk;
   logic rst_n;
@@ -64,8 +74,11 @@ module tb_xform;
   ray_wr_t obj_wr;
 
   int pending[$];
+  longint issued_at[$];
+  longint now;
   int unsigned passed = 0;
   int unsigned failed = 0;
+  int unsigned latency_checked[2] = '{0, 0};  // static, motion
 
   xrt_xform #(
       .CFG(XRT_CFG_DEFAULT)
@@ -82,7 +95,12 @@ module tb_xform;
 
   initial begin
     clk = 1'b0;
+    now = 0;
     forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    now <= now + 1;
   end
 
   function automatic xform_in_t case_input(int id);
@@ -96,6 +114,12 @@ module tb_xform;
     value.inst.mask = 8'(xf_case_inst_mask(id));
     value.inst.flags = 8'(xf_case_inst_flags(id));
     value.inst.user_id = USER_W'(xf_case_user_id(id));
+    value.motion = xf_case_motion(id) != 0;
+    for (int e = 0; e < 12; e++) begin
+      value.matrix1[e] = xf_case_matrix1(id, e);
+    end
+    value.ray_time.ray_time = xf_case_time(id);
+    value.ray_time.w0 = xf_case_w0(id);
     value.inst.reserved1 = 16'($urandom());
     value.inst.reserved2 = 8'($urandom());
     value.inst.reserved3 = $urandom();
@@ -117,48 +141,31 @@ module tb_xform;
     end
   endtask
 
-  task automatic check_output();
+  // The object record follows its result by RECORD_GAP cycles, so a result
+  // leaves its case here and the record is checked when it is due.
+  int record_ids[$];
+  longint record_due[$];
+  bit record_result_ok[$];
+
+  task automatic check_record();
     int id;
-    int expected;
     ray_rec_t rec;
     bit ok;
-    if (!out_valid) begin
+    if (record_due.size() == 0 || record_due[0] != now) begin
       if (obj_wr_valid) begin
-        fail(0, "object record without a result");
+        failed++;
+        $display("UNEXPECTED object record, slot %0d", obj_wr.slot);
       end
       return;
     end
-    if (pending.size() == 0) begin
-      failed++;
-      $display("UNEXPECTED output, slot %0d", out_data.slot);
-      return;
-    end
-    id = pending.pop_front();
-    expected = xf_case_result(id);
-    ok = 1'b1;
-    if (int'(out_data.result) != expected) begin
-      fail(id, $sformatf("result %0d, expected %0d", out_data.result, expected));
-      ok = 1'b0;
-    end
-    if (out_data.slot !== slot_t'(xf_case_slot(
-            id
-        )) || out_data.blas_root !== xf_case_root(
-            id
-        ) || out_data.inst_id !== INST_W'(xf_case_inst_id(
-            id
-        )) || out_data.user_id !== USER_W'(xf_case_user_id(
-            id
-        )) || out_data.inst_flags !== 8'(xf_case_inst_flags(
-            id
-        ))) begin
-      fail(id, "result fields differ");
-      ok = 1'b0;
-    end
-    if (obj_wr_valid !== (expected == int'(XF_ENTER))) begin
+    id = record_ids.pop_front();
+    ok = record_result_ok.pop_front();
+    void'(record_due.pop_front());
+    if (obj_wr_valid !== (xf_case_result(id) == int'(XF_ENTER))) begin
       fail(id, $sformatf("obj_wr_valid %0b", obj_wr_valid));
       ok = 1'b0;
     end
-    if (expected == int'(XF_ENTER) && obj_wr_valid) begin
+    if (xf_case_result(id) == int'(XF_ENTER) && obj_wr_valid) begin
       rec = obj_wr.rec;
       for (int a = 0; a < 3; a++) begin
         if (rec.origin[a] !== xf_case_object_origin(
@@ -200,13 +207,17 @@ module tb_xform;
              ));
         ok = 1'b0;
       end
-      if (obj_wr.slot !== out_data.slot || rec.tmin !== xf_case_tmin(
+      if (obj_wr.slot !== slot_t'(xf_case_slot(
+              id
+          )) || rec.tmin !== xf_case_tmin(
               id
           ) || rec.flags !== ray_flags_t'(xf_case_ray_flags(
               id
           )) || rec.mask !== 8'(xf_case_ray_mask(
               id
-          )) || rec.inst_flags !== out_data.inst_flags) begin
+          )) || rec.inst_flags !== 8'(xf_case_inst_flags(
+              id
+          ))) begin
         fail(id, "record fields differ");
         ok = 1'b0;
       end
@@ -216,15 +227,74 @@ module tb_xform;
     end
   endtask
 
+  task automatic check_result();
+    int id;
+    int expected;
+    longint latency;
+    bit result_ok;
+    if (!out_valid) begin
+      return;
+    end
+    if (pending.size() == 0) begin
+      failed++;
+      $display("UNEXPECTED output, slot %0d", out_data.slot);
+      return;
+    end
+    id = pending.pop_front();
+    latency = now - issued_at.pop_front();
+    expected = xf_case_result(id);
+    result_ok = 1'b1;
+    if (latency != longint'(PIPE_LATENCY)) begin
+      fail(id, $sformatf(
+           "%s record out after %0d cycles, expected %0d",
+           xf_case_motion(
+               id
+           ) != 0 ? "motion" : "static",
+           latency,
+           PIPE_LATENCY
+           ));
+      result_ok = 1'b0;
+    end else begin
+      latency_checked[xf_case_motion(id)!=0]++;
+    end
+    if (int'(out_data.result) != expected) begin
+      fail(id, $sformatf("result %0d, expected %0d", out_data.result, expected));
+      result_ok = 1'b0;
+    end
+    if (out_data.slot !== slot_t'(xf_case_slot(
+            id
+        )) || out_data.blas_root !== xf_case_root(
+            id
+        ) || out_data.inst_id !== INST_W'(xf_case_inst_id(
+            id
+        )) || out_data.user_id !== USER_W'(xf_case_user_id(
+            id
+        )) || out_data.inst_flags !== 8'(xf_case_inst_flags(
+            id
+        ))) begin
+      fail(id, "result fields differ");
+      result_ok = 1'b0;
+    end
+    record_ids.push_back(id);
+    record_due.push_back(now + longint'(RECORD_GAP));
+    record_result_ok.push_back(result_ok);
+  endtask
+
   task automatic cycle(logic issue, int id);
+    logic [$bits(xform_in_t)+31:0] noise;
     @(negedge clk);
-    check_output();
+    check_record();
+    check_result();
     in_valid = issue;
     if (issue) begin
       in_data = case_input(id);
       pending.push_back(id);
+      issued_at.push_back(now);
     end else begin
-      in_data = xform_in_t'({$urandom(), $urandom(), $urandom()});
+      for (int b = 0; b < $bits(xform_in_t); b += 32) begin
+        noise[b+:32] = $urandom();
+      end
+      in_data = xform_in_t'(noise[$bits(xform_in_t)-1:0]);
     end
   endtask
 
@@ -254,6 +324,10 @@ module tb_xform;
           end
         end
         pending.delete();
+        issued_at.delete();
+        record_ids.delete();
+        record_due.delete();
+        record_result_ok.delete();
         rst_n = 1'b1;
       end
       while ($urandom_range(
@@ -274,8 +348,24 @@ module tb_xform;
       failed += pending.size();
       $display("%0d results never arrived", pending.size());
     end
+    if (record_ids.size() != 0) begin
+      failed += record_ids.size();
+      $display("%0d object records never checked", record_ids.size());
+    end
 
     xform_report();
+    $display("latency %0d cycles checked on %0d static and %0d motion records", PIPE_LATENCY,
+             latency_checked[0], latency_checked[1]);
+    if (latency_checked[0] < 1000 || latency_checked[1] < 1000) begin
+      failed++;
+      $display("too few records of one kind");
+    end
+    for (int result = 0; result < 3; result++) begin
+      if (xform_motion_count(result) < 100) begin
+        failed++;
+        $display("too few motion records with result %0d", result);
+      end
+    end
     for (int pattern = 0; pattern < 4; pattern++) begin
       if (xform_tie_count(pattern) < 10) begin
         failed++;

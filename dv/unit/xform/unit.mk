@@ -1,6 +1,5 @@
 XFORM_BUILD := $(BUILD)/unit/xform
-XFORM_RTL := -f rtl/xrt_fp.f rtl/xrt_pkg.sv rtl/xrt_xform_check.sv rtl/xrt_xform_apply.sv \
-  rtl/xrt_xform.sv
+XFORM_RTL := -f rtl/xrt_fp.f rtl/xrt_pkg.sv -f rtl/xrt_xform.f
 XFORM_DPI := dv/unit/xform/xform_ref.c dv/unit/box/xf_ref.c
 
 # The packages hold items that this unit alone never uses. Lint of the whole

@@ -18,7 +18,10 @@ enum { XF_ENTER = 0, XF_MASKED = 1, XF_BAD = 2 };
 
 typedef struct {
   const char *name;
-  float m[12];
+  float m[12];  // M0, the static matrix
+  int motion;
+  float m1[12];
+  float time, w0;
   uint32_t root, inst_mask, inst_flags, user_id, inst_id, slot;
   float origin[AXES], dir[AXES];
   uint32_t tmin, ray_flags, ray_mask;
@@ -34,6 +37,7 @@ typedef struct {
 static xform_case_t ring[RING];
 static int next_id;
 static long result_count[3];
+static long motion_count[3];
 static long tie_count[4];  // y with z, x with y, x with z, all three
 
 // RANDOM NUMBERS
@@ -56,10 +60,22 @@ void xform_seed(uint64_t seed) { rng_state = seed ? seed : 1; }
 static int not_finite(float f) { return isnan(f) || isinf(f); }
 
 // REFERENCE
+// w0 = 1 - time is formed at intake, once per ray
+static float weight0(float time) { return 1.0f - time; }
+
+static void interpolate(const xform_case_t *k, float m[12]) {
+  for (int e = 0; e < 12; e++) {
+    m[e] = k->motion ? (k->w0 * k->m[e]) + (k->time * k->m1[e]) : k->m[e];
+  }
+}
+
 static void reference(xform_case_t *k) {
-  const float *m = k->m;
+  float m[12];
   float o[AXES], d[AXES];
   int bad = 0;
+
+  k->w0 = weight0(k->time);
+  interpolate(k, m);
 
   if ((k->inst_mask & k->ray_mask & 0xFF) == 0) {
     k->result = XF_MASKED;
@@ -163,12 +179,16 @@ static xform_case_t *new_case(const char *name) {
   k->tmin = fp_bits((float)unit());
   k->ray_flags = rng32() & 0x1FF;
   k->ray_mask = 1u + below(255);
+  // a static record carries whatever the line holds beyond its half
+  for (int e = 0; e < 12; e++) k->m1[e] = fp_value(rng32());
+  k->time = (float)unit();
   return k;
 }
 
 static int finish(xform_case_t *k) {
   reference(k);
   result_count[k->result]++;
+  if (k->motion) motion_count[k->result]++;
   return next_id++;
 }
 
@@ -198,13 +218,207 @@ static void tie_direction(xform_case_t *k, const float magnitude[AXES]) {
 }
 
 #define TIE_CASES 5
-#define DIRECTED_CASES (25 + TIE_CASES + 2)
+#define STATIC_CASES (25 + TIE_CASES + 2)
+#define MOTION_CASES 27
+#define DIRECTED_CASES (STATIC_CASES + MOTION_CASES)
 
 int xform_directed_count(void) { return DIRECTED_CASES; }
 
+// MOTION STIMULUS
+static const float identity[12] = {1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0};
+
+// Times that the interpolation treats specially, then uniform ones
+static float random_time(void) {
+  switch (below(12)) {
+    case 0: return 0.0f;
+    case 1: return 1.0f;
+    case 2: return -0.0f;
+    case 3: return 0.5f;
+    case 4: return nextafterf(0.5f, 0.0f);
+    case 5: return nextafterf(0.5f, 1.0f);
+    case 6: return ldexpf(1.0f, -(int)below(150));
+    case 7: return 1.0f - ldexpf(1.0f, -(int)(1 + below(24)));
+    case 8: return fp_value(below(0x3F800001u));
+    default: return (float)unit();
+  }
+}
+
+// Mirror pair: M1 turns the x axis over, singular at time 0.5 alone
+static void mirror_pair(xform_case_t *k, float time) {
+  k->motion = 1;
+  memcpy(k->m, identity, sizeof identity);
+  memcpy(k->m1, identity, sizeof identity);
+  k->m1[0] = -1.0f;
+  k->time = time;
+  k->dir[0] = 0.5f;
+  k->dir[1] = 0.25f;
+  k->dir[2] = 1.0f;
+}
+
+// Zeros of random signs at the same places of both matrices
+static void signed_zeros(xform_case_t *k, float time) {
+  k->motion = 1;
+  memcpy(k->m, identity, sizeof identity);
+  memcpy(k->m1, identity, sizeof identity);
+  k->m1[5] = 2.0f;
+  for (int e = 0; e < 12; e++) {
+    if (k->m[e] == 0) {
+      k->m[e] = below(2) ? -0.0f : 0.0f;
+      k->m1[e] = below(2) ? -0.0f : 0.0f;
+    }
+  }
+  k->time = time;
+  for (int a = 0; a < AXES; a++) {
+    if (below(3) == 0) k->dir[a] = below(2) ? -0.0f : 0.0f;
+  }
+  if (k->dir[0] == 0 && k->dir[1] == 0 && k->dir[2] == 0) k->dir[2] = -1.0f;
+}
+
+static int make_motion(int index) {
+  xform_case_t *k = new_case("motion");
+  k->motion = 1;
+  random_affine(k->m1, 1.0);
+  k->time = (float)unit();
+  switch (index) {
+    case 0:
+      k->name = "mirror pair at time 0.5";
+      mirror_pair(k, 0.5f);
+      break;
+    case 1:
+      k->name = "mirror pair just below time 0.5";
+      mirror_pair(k, nextafterf(0.5f, 0.0f));
+      break;
+    case 2:
+      k->name = "mirror pair just above time 0.5";
+      mirror_pair(k, nextafterf(0.5f, 1.0f));
+      break;
+    case 3:
+      k->name = "mirror pair at time 0";
+      mirror_pair(k, 0.0f);
+      break;
+    case 4:
+      k->name = "mirror pair at time 1";
+      mirror_pair(k, 1.0f);
+      break;
+    case 5:
+      k->name = "mirror pair at time -0";
+      mirror_pair(k, -0.0f);
+      break;
+    case 6:
+      k->name = "signed zeros at time 0.5";
+      signed_zeros(k, 0.5f);
+      break;
+    case 7:
+      k->name = "signed zeros at time -0";
+      signed_zeros(k, -0.0f);
+      break;
+    case 8:
+      k->name = "signed zeros at time 0";
+      signed_zeros(k, 0.0f);
+      break;
+    case 9:
+      k->name = "signed zeros at time 1";
+      signed_zeros(k, 1.0f);
+      break;
+    case 10:
+      k->name = "infinity in M0 at time 1";
+      k->m[6] = INFINITY;
+      k->time = 1.0f;
+      break;
+    case 11:
+      k->name = "infinity in M0 at time 0";
+      k->m[3] = -INFINITY;
+      k->time = 0.0f;
+      break;
+    case 12:
+      k->name = "infinity in M1 at time 0";
+      k->m1[9] = -INFINITY;
+      k->time = 0.0f;
+      break;
+    case 13:
+      k->name = "infinity in M1 at time -0";
+      k->m1[11] = INFINITY;
+      k->time = -0.0f;
+      break;
+    case 14:
+      k->name = "NaN in M0 at time 1";
+      k->m[0] = NAN;
+      k->time = 1.0f;
+      break;
+    case 15:
+      k->name = "NaN in M1 at time 0";
+      k->m1[10] = NAN;
+      k->time = 0.0f;
+      break;
+    case 16:
+      k->name = "NaN in M1 at time 0.5";
+      k->m1[7] = -NAN;
+      k->time = 0.5f;
+      break;
+    case 17:
+      k->name = "equal matrices";
+      memcpy(k->m1, k->m, sizeof k->m);
+      break;
+    case 18:
+      k->name = "random poses at time 0";
+      k->time = 0.0f;
+      break;
+    case 19:
+      k->name = "random poses at time 1";
+      k->time = 1.0f;
+      break;
+    case 20:
+      k->name = "masked out with a NaN in M1";
+      k->m1[4] = NAN;
+      k->inst_mask = 0x30;
+      k->ray_mask = 0x0C;
+      break;
+    case 21:
+      k->name = "smallest subnormal time";
+      k->time = 0x1.0p-149f;
+      break;
+    case 22:
+      k->name = "time one ulp below 1";
+      k->time = 1.0f - 0x1.0p-24f;
+      break;
+    case 23:
+      k->name = "largest finite elements at both ends";
+      memcpy(k->m, identity, sizeof identity);
+      memcpy(k->m1, identity, sizeof identity);
+      k->m[3] = FLT_MAX;
+      k->m1[3] = FLT_MAX;
+      k->time = nextafterf(0.5f, 1.0f);
+      break;
+    case 24:
+      k->name = "subnormal translations";
+      memcpy(k->m, identity, sizeof identity);
+      memcpy(k->m1, identity, sizeof identity);
+      for (int i = 0; i < AXES; i++) {
+        k->m[4 * i + 3] = fp_value(1u + below(0x7FFFFF));
+        k->m1[4 * i + 3] = -fp_value(1u + below(0x7FFFFF));
+        k->origin[i] = 0.0f;
+      }
+      k->time = 0.375f;
+      break;
+    case 25:
+      k->name = "static record with signed zeros";
+      signed_zeros(k, 0.5f);
+      k->motion = 0;
+      break;
+    default:
+      k->name = "cancelling poses at time 0.5";
+      for (int e = 0; e < 12; e++) k->m1[e] = -k->m[e];
+      k->m1[0] = nextafterf(k->m1[0], 0.0f);
+      k->time = 0.5f;
+      break;
+  }
+  return finish(k);
+}
+
 int xform_make_directed(int index) {
-  static const float identity[12] = {1, 0, 0, 0, 0, 1, 0, 0, 0, 0, 1, 0};
-  xform_case_t *k = new_case("directed");
+  xform_case_t *k;
+  if (index >= STATIC_CASES) return make_motion(index - STATIC_CASES);
+  k = new_case("directed");
   switch (index) {
     case 0:
       k->name = "identity";
@@ -406,7 +620,36 @@ int xform_make_random(void) {
       tie_direction(k, magnitude);
       break;
     }
+    case 8:
+      for (int i = 0; i < 3; i++) k->m[below(12)] = below(2) ? -0.0f : 0.0f;
+      break;
     default: break;
+  }
+  if (below(2)) {
+    k->motion = 1;
+    k->name = "random motion";
+    k->time = random_time();
+    switch (below(12)) {
+      case 0: memcpy(k->m1, k->m, sizeof k->m); break;
+      case 1:
+        memcpy(k->m1, k->m, sizeof k->m);
+        k->m1[4 * below(3) + below(3)] *= -1.0f;
+        break;
+      case 2: k->m1[below(12)] = below(2) ? NAN : -INFINITY; break;
+      case 3:
+        for (int e = 0; e < 12; e++) k->m1[e] = fp_value(rng32() & 0xFF7FFFFFu);
+        break;
+      case 4:
+        for (int e = 0; e < 12; e++) k->m1[e] = -k->m[e];
+        break;
+      case 5:
+        random_affine(k->m1, 1.0);
+        for (int e = 0; e < 12; e++) {
+          if (k->m[e] == 0) k->m1[e] = below(2) ? -0.0f : 0.0f;
+        }
+        break;
+      default: random_affine(k->m1, below(4) == 0 ? 6.0 : 1.0); break;
+    }
   }
   if (k->dir[0] == 0 && k->dir[1] == 0 && k->dir[2] == 0) k->dir[0] = 1;
   return finish(k);
@@ -416,6 +659,10 @@ int xform_make_random(void) {
 static const xform_case_t *at(int id) { return &ring[id % RING]; }
 
 uint32_t xf_case_matrix(int id, int e) { return fp_bits(at(id)->m[e]); }
+int xf_case_motion(int id) { return at(id)->motion; }
+uint32_t xf_case_matrix1(int id, int e) { return fp_bits(at(id)->m1[e]); }
+uint32_t xf_case_time(int id) { return fp_bits(at(id)->time); }
+uint32_t xf_case_w0(int id) { return fp_bits(at(id)->w0); }
 uint32_t xf_case_root(int id) { return at(id)->root; }
 uint32_t xf_case_inst_mask(int id) { return at(id)->inst_mask; }
 uint32_t xf_case_inst_flags(int id) { return at(id)->inst_flags; }
@@ -438,10 +685,13 @@ uint32_t xf_case_shear_y(int id) { return at(id)->shear_y; }
 uint64_t xf_case_shear_z(int id) { return at(id)->shear_z; }
 
 int xform_tie_count(int pattern) { return (int)tie_count[pattern]; }
+int xform_motion_count(int result) { return (int)motion_count[result]; }
 
 void xform_report(void) {
   printf("transform cases: %ld enter, %ld masked, %ld bad\n", result_count[XF_ENTER],
          result_count[XF_MASKED], result_count[XF_BAD]);
+  printf("motion cases: %ld enter, %ld masked, %ld bad\n", motion_count[XF_ENTER],
+         motion_count[XF_MASKED], motion_count[XF_BAD]);
   printf("major axis ties: %ld y with z, %ld x with y, %ld x with z, %ld all three\n",
          tie_count[0], tie_count[1], tie_count[2], tie_count[3]);
 }
