@@ -1,7 +1,7 @@
 Protocol models
 ===============
 
-The miss, fill, replay and install rules of xrt_fetch and the spill and fill order of xrt_stack are checked as Murphi models with rumur. There are three models in dv/model: the node fetch at message level, the fetch pipeline cycle by cycle as xrt_fetch implements it, and the per-ray stack. The fetch models include the record policy, under which an instance record is read as its own 64-byte half, served to its waiters from the line buffer and never installed. Each one is sized at the smallest point where requests collide, and idle fields are undefined so that dead data neither multiplies states nor can be read unnoticed (rumur reports a read of an undefined value as an error). Rays, lines and line buffers are scalarsets where the model treats them alike, so rumur's symmetry reduction merges states that differ only by their names.
+The miss, fill, replay and install rules of xrt_fetch and the spill and fill order of xrt_stack are checked as Murphi models with rumur. There are three models in dv/model: the node fetch at message level, the fetch pipeline cycle by cycle as xrt_fetch implements it, and the per-ray stack. The fetch models include the record policy, under which a static instance record is read as its own 64-byte half and a motion record as its whole line. Both are served to their waiters from the line buffer and never installed. Each one is sized at the smallest point where requests collide, and idle fields are undefined so that dead data neither multiplies states nor can be read unnoticed (rumur reports a read of an undefined value as an error). Rays, lines and line buffers are scalarsets where the model treats them alike, so rumur's symmetry reduction merges states that differ only by their names.
 
 ``make model`` generates, compiles (``cc -O2 -mcx16``) and runs every model in build/model with two checker threads (``MODEL_THREADS``). It fails when a model reports an error, when rumur is missing, or when a model runs past 300 s. It is not part of CI. Most models also run at further sizes, each made in build/model from its model file by setting constants (model.mk lists them). The build fails if a constant is not found.
 
@@ -10,36 +10,44 @@ Every model runs with ``--deadlock-detection stuck``, so a state with no enabled
 Results
 -------
 
-Run times are with two threads on a shared host with a load average of about 25. The fetch rows are from one ``make model`` run of the seven earlier models, which took 9 min 36 s. The stack rows are from a later run of the two stack models alone (``make model MODELS="xrt_stack xrt_stack_wide"``), which took 3 min 48 s. The fetch models were not run again with it, and their files did not change.
+Run times are with two threads. The rows are from one ``make model`` run of all eleven models on a shared host with a load average of about 4, which took 10 min 33 s with generation and compilation.
 
 ======================== ========================================== ========== =======
 model                    sizes                                      states     time
 ======================== ========================================== ========== =======
 xrt_fetch_msg            3 rays, 2 lookups each, 3 lines, 1 or 2    89,257     5 s
                          ways, 2 miss registers, 2-beat bursts,
-                         2 line buffers, whole lines only
-xrt_fetch_msg_records    as xrt_fetch_msg with 2 lines, 1 lookup    62,046     2 s
-                         per ray, whole lines and record halves
-xrt_fetch_pipe           3 rays, 2 lookups each, 2 lines, 1 or 2    124,516    32 s
+                         2 line buffers, node lines only
+xrt_fetch_msg_records    as xrt_fetch_msg with 2 lines, 1 lookup    62,046     3 s
+                         per ray, node lines and record halves
+xrt_fetch_msg_motion     as xrt_fetch_msg, node lines and motion    1,802,442  123 s
+                         records
+xrt_fetch_msg_shapes     as xrt_fetch_msg with 1 line, 3 miss       44,644     2 s
+                         registers, 1 lookup per ray, all three
+                         read shapes
+xrt_fetch_pipe           3 rays, 2 lookups each, 2 lines, 1 or 2    124,516    38 s
                          ways, 2 miss registers, 2-beat bursts,
-                         steal after 4, whole lines only
-xrt_fetch_pipe_regs3     as xrt_fetch_pipe with 3 miss registers,   12,210      6 s
+                         steal after 4, node lines only
+xrt_fetch_pipe_regs3     as xrt_fetch_pipe with 3 miss registers,   12,210     7 s
                          3 lines and 1 lookup per ray
-xrt_fetch_pipe_records   as xrt_fetch_pipe with 3 miss registers,   257,450     89 s
-                         1 lookup per ray, whole lines and record
+xrt_fetch_pipe_records   as xrt_fetch_pipe with 3 miss registers,   257,450    102 s
+                         1 lookup per ray, node lines and record
                          halves
-xrt_fetch_pipe_records4  4 rays, 1 lookup each, 2 lines, 3 miss     334,569     68 s
+xrt_fetch_pipe_records4  4 rays, 1 lookup each, 2 lines, 3 miss     334,569    71 s
                          registers, record halves only, no
                          liveness
-xrt_stack                one ray, ring of 4 in halves of 2, depth   4,597,708  184 s
+xrt_fetch_pipe_shapes    as xrt_fetch_pipe with 1 line, 3 miss      118,910    33 s
+                         registers, 1 lookup per ray, all three
+                         read shapes
+xrt_stack                one ray, ring of 4 in halves of 2, depth   4,597,708  153 s
                          10, pushes of up to 3, 3 spill writes
                          outstanding, no overflow mark
-xrt_stack_wide           one ray, ring of 6 in halves of 3, depth   646,182    33 s
+xrt_stack_wide           one ray, ring of 6 in halves of 3, depth   646,182    21 s
                          9, pushes of up to 2, 3 spill writes
                          outstanding, overflow mark
 ======================== ========================================== ========== =======
 
-All eight runs pass. Each model was also checked against mutants of its own rules (below), and every mutant fails, so the checks can fail.
+All eleven runs pass. Each model was also checked against mutants of its own rules (below), and every mutant fails, so the checks can fail.
 
 Message model
 -------------
@@ -50,10 +58,13 @@ Data is modelled as the line number. Every beat carries the line of the burst th
 
 A ray can also ask for one half of a line as an instance record (constant RECORDS). Miss registers are then keyed by line, record flag and half, so a line can have a whole-line register and one register for each half at once. A record register's burst is one beat into its own column of the row, and the other column keeps whatever it held. Every delivery of a record register is handed the line buffer, nothing is installed, and the ray checks only its own half. A record lookup that finds its line in the tags is served from there.
 
+With constant MOTIONS a ray can also ask for a line as a motion record, the third read shape. A motion register is keyed by line and shape, so it takes only motion lookups of its line, and a line can then have a node register, two half registers and a motion register at once. Its burst carries every beat of the line, like a node burst, but every delivery is handed the line buffer and nothing is installed, like a record half. The ray checks the whole row. A motion lookup compares the tags first, like a record lookup, so a line cached as a node line serves it. An error on any beat ends every waiter at the last beat.
+
 It checks:
 
 - a ray gets only the data of its line and is delivered exactly once;
-- a line is installed in one way at most, one register at most takes waiters for a key, and a line is never both installed and pending as a whole line;
+- a line is installed in one way at most, one register at most takes waiters for a key, and a line is never both installed and pending as a node line;
+- every waiter of a register asked for the register's own line and read shape;
 - a register is never allocated while beats of its previous burst are due;
 - a line buffer is held by exactly one loaded register, and a walk never starts unloaded;
 - waiter lists, waiting rays and the overflow list agree;
@@ -73,10 +84,13 @@ xrt_fetch_pipe.m has one rule per clock edge and follows xrt_fetch, xrt_fetch_ms
 - A complete register is taken as the walk when there is none, or as the pending walk once the walk's own row has been read in full. The pending walk reads its row into the other line buffer and becomes the walk at the edge where the walk's last delivery is selected. Each column of a row is read in a cycle in which no R beat writes that column, and lands in the line buffer at the next edge. No register is taken while S2 holds a first delivery that is refused.
 - A refused S2 holds S1, S2, the pick and the walk. R beats, the append stage, row reads, landings and the S3 hand-off go on.
 - With records (constant RECORDS), the CAM is keyed as in the message model, a record burst is one beat into the record's column, every delivery of a record walk goes to S3 with its line buffer and installs nothing, and no register is taken while S2 holds a refused delivery that reads a line buffer (a first delivery or a record delivery).
+- With motion records (constant MOTIONS), the CAM key includes the shape, a motion burst fills every column, and a motion walk is a record walk for S2, S3 and the start hold. A motion lookup at S1 sees the install of the same cycle like any other lookup, so a lookup of the installing line hits the new way.
 
-It checks the same data, ownership and completion properties as the message model. Data reaches a ray from the data RAM, the installed way or the line buffer, so a buffer that is overwritten or read before it lands is caught. It also checks that a whole-line lookup at S1 never finds its line both in the tags and in a miss register, that no append reaches a free register or a register after its first delivery, that every ray in the pipe is in exactly one stage, that the walk and the pending walk are exactly the registers taken for replay, and that no register is freed with beats due.
+It checks the same data, ownership and completion properties as the message model. Data reaches a ray from the data RAM, the installed way or the line buffer, so a buffer that is overwritten or read before it lands is caught. It also checks that a node lookup at S1 never finds its line both in the tags and in a miss register, that no append reaches a free register or a register after its first delivery, that every ray in the pipe is in exactly one stage, that the walk and the pending walk are exactly the registers taken for replay, and that no register is freed with beats due.
 
 The walk, the pending walk and a third complete register meet on the two line buffers only with three miss registers, so the model also runs with three registers and one lookup per ray (xrt_fetch_pipe_regs3 with whole lines, xrt_fetch_pipe_records with whole lines and records). A record walk's later delivery held at S2 while a third register is taken needs four rays (two waiters on the record walk, one on each other register), which is xrt_fetch_pipe_records4. It looks up records only, so the tags stay empty and one way suffices. The base size has two registers, two lines and two lookups per ray, with whole lines only.
+
+The three read shapes meet on one line only with three miss registers, so xrt_fetch_msg_shapes and xrt_fetch_pipe_shapes run one line, three registers, three rays and one lookup each, with node lines, record halves and motion records. At that size the three reads of the line can be outstanding together, a motion lookup can join a motion read or meet its walk and read again, and a motion lookup can meet the install of the node line. xrt_fetch_msg_motion adds motion records to the base size of the message model (three lines, two lookups per ray), where a line cached as a node line is evicted while motion lookups hit it. The pipeline model with motion records at its base size (three rays, two lookups each, two lines) had not finished after 300 s with 2.4 million states explored, so the pipeline model has no size where motion lookups meet a second lookup of the same ray.
 
 It leaves out the window check, the ray record read, the S4 stage (a register after S3 that reads nothing the protocol owns), the pipe credits (a refusal is any cycle with S2 full), the instance-leaf priority, the round-robin start pointer (the start is free among complete registers), the AR queue, and the R stage register in front of the table (a beat of the model is a beat at that stage). The base size has 2 lines, so the 2-way geometry never evicts, and at the three-register size no lookup follows an eviction.
 
@@ -135,6 +149,10 @@ Fetch:
 15. A record lookup looks up the tags first. When the line is cached as a whole line it is served from the cache, even while a record register for the same half still takes waiters. Only a whole-line lookup may never see its line in both places.
 16. A record burst fills only its own columns of the row. The row read copies the whole row, and nothing reads the other half.
 17. Every delivery of a record walk reads its line buffer at S3 and installs nothing. Rule 12 then covers every refused delivery that reads a line buffer, not only first deliveries.
+18. A register is keyed by line and read shape (node line, record half with its half, motion record). A motion register takes only motion lookups of its line, and a motion lookup joins no other register. A line can have a node register, a register for each half and a motion register at once.
+19. A motion lookup looks up the tags first, like a record half. A line cached as a node or triangle line serves it from the cache, even while a motion register of that line still takes waiters, and a motion lookup of the line installed in the same cycle hits the new way.
+20. A motion burst fills every column of the row and completes at RLAST, like a node burst. An error on any beat is acted on only at the walk, so every waiter ends with AXI_READ after RLAST and the register is not reused before it.
+21. Every delivery of a motion walk reads its line buffer at S3 and installs nothing, as in rule 17. Rule 3 holds for motion registers too, so a motion lookup after the first delivery reads again.
 
 Stack:
 
@@ -215,6 +233,30 @@ Fetch, error beat before RLAST (message model, review finding 7):
 - Beat 0 returns SLVERR, and beat 1 comes later with other bursts interleaved.
 - Expected: M stays allocated until RLAST. Then its waiter ends with AXI_READ, nothing is installed, and M is freed. Freeing M at beat 0 lets beat 1 land in M's next burst.
 
+Fetch, three read shapes of one line (message model with shapes, rule 18):
+
+- Initial state: cache and miss registers empty.
+- Ray A looks up half 0 of line L as a static record and allocates register 0, whose burst fills only its half of the row. Ray B looks up L as a motion record, ray C looks up L as a node line, and more rays of each shape follow while every burst is held.
+- Expected: three reads of L are outstanding (one record half, two whole lines), each later ray joins the register of its own shape, and every ray gets the bytes its reference names. Letting B join register 0 hands B a row whose other half was never written.
+
+Fetch, motion lookup of a line cached as a node line (pipeline model with shapes, rule 19):
+
+- Initial state: cache and miss registers empty.
+- Ray A looks up L as a motion record and allocates register 0, whose beats are held. Ray B looks up L as a node line and allocates register 1, which completes and installs L. Ray C looks up L as a motion record around and after that install.
+- Expected: C hits the installed line (or the new way in the cycle of the install) and reads L from the cache, and A gets L from its own read. No check fails. A check that a line is never both cached and pending, applied to motion lookups, fails here.
+
+Fetch, motion walk with a node register of the same line (pipeline model with shapes, rule 21):
+
+- Initial state: register 0 fetching L as a motion record and register 1 fetching L as a node line, one waiter each.
+- Register 0 completes first and walks.
+- Expected: the motion walk installs nothing, register 1 installs L at its first delivery, and both rays get L. Installing at the motion walk leaves L cached while register 1 still takes waiters for it.
+
+Fetch, error beat of a motion read (pipeline model with shapes, rule 20):
+
+- Initial state: register M fetching L as a motion record with two waiters.
+- Beat 0, 1, 2 or 3 returns SLVERR, and the other beats come later.
+- Expected: M stays fetching until RLAST, then both waiters end with AXI_READ, and M is freed after its walk. Completing M at its first beat, as for a record half, hands the waiters columns that were never written.
+
 Stack, refill before the B response:
 
 - Initial state: empty stack.
@@ -267,7 +309,7 @@ Stack, mark across a BLAS (xrt_stack_wide, with the mark cleared at BLAS exit):
 Mutants
 -------
 
-Each model was run against these deliberate test mutants of its own rules, made in copies of the model file, at the size shown (regs3, records and records4 are the xrt_fetch_pipe sizes of those names, wide is xrt_stack_wide). Each run fails with the error shown.
+Each model was run against these deliberate test mutants of its own rules, made in copies of the model file, at the size shown (regs3, records and records4 are the xrt_fetch_pipe sizes of those names, shapes is xrt_fetch_msg_shapes or xrt_fetch_pipe_shapes, wide is xrt_stack_wide). Each run fails with the error shown.
 
 ============== ======== ================================================= ============================================
 model          size     change                                            failure
@@ -288,6 +330,13 @@ xrt_fetch_pipe regs3    row read lands in the cycle of the read           ray ge
 xrt_fetch_pipe records  CAM key without the half                          read of a record half never written
 xrt_fetch_pipe records4 start held only for a refused first delivery      read of a record half never written
 xrt_fetch_pipe records  both-places check on record lookups too           line seen both in the tags and in a register
+xrt_fetch_msg  shapes   motion lookup joins a record-half register        read of a record half never written
+xrt_fetch_msg  shapes   CAM key without the motion flag                   waiter of another read shape
+xrt_fetch_msg  shapes   a motion walk installs its line                   line installed and pending at once
+xrt_fetch_pipe shapes   motion lookup joins a record-half register        waiter of another read shape
+xrt_fetch_pipe shapes   a motion walk installs its line                   line installed and pending at once
+xrt_fetch_pipe shapes   motion burst complete after one beat              read of a column never written
+xrt_fetch_pipe shapes   both-places check on motion lookups too           line seen both in the tags and in a register
 xrt_stack      base     background refill ignores B responses             fill issued before a B response
 xrt_stack      base     BLAS blocks use their TLAS halves                 BLAS entries outside the BLAS half
 xrt_stack      base     no drop of a claimed refill                       fill landed on live entries
@@ -298,3 +347,5 @@ xrt_stack      wide     every push takes the half of the first            half h
 xrt_stack      wide     mark set only when every push is dropped          ending does not match the dropped pushes
 xrt_stack      wide     mark cleared at BLAS exit                         ending does not match the dropped pushes
 ============== ======== ================================================= ============================================
+
+A motion lookup that joins a node read gets the same 128 bytes, so data checks cannot catch the mutant whose CAM key leaves out the motion flag. The shape check (every waiter asked for its register's read shape) catches it, and rule 18 stands as a rule of the specification rather than of data. The motion lookup that joins a record-half register fails on data too, with the invariant removed.

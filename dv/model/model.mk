@@ -2,8 +2,9 @@
 
 MODEL_DIR    := dv/model
 MODEL_BUILD  := build/model
-MODELS       := xrt_fetch_msg xrt_fetch_msg_records xrt_fetch_pipe xrt_fetch_pipe_regs3 \
-                xrt_fetch_pipe_records xrt_fetch_pipe_records4 xrt_stack xrt_stack_wide
+MODELS       := xrt_fetch_msg xrt_fetch_msg_records xrt_fetch_msg_motion xrt_fetch_msg_shapes \
+                xrt_fetch_pipe xrt_fetch_pipe_regs3 xrt_fetch_pipe_records xrt_fetch_pipe_records4 \
+                xrt_fetch_pipe_shapes xrt_stack xrt_stack_wide
 MODEL_LIMIT  := 300
 
 RUMUR        ?= rumur
@@ -55,10 +56,14 @@ $(MODEL_BUILD)/$(1).m: $(MODEL_DIR)/$(2).m
 endef
 
 $(eval $(call derived_model,xrt_fetch_msg_records,xrt_fetch_msg,LINES=2 LOOKUPS=1 RECORDS=1))
+$(eval $(call derived_model,xrt_fetch_msg_motion,xrt_fetch_msg,MOTIONS=1))
+$(eval $(call derived_model,xrt_fetch_msg_shapes,xrt_fetch_msg,LINES=1 REGS=3 LOOKUPS=1 RECORDS=1 MOTIONS=1))
 $(eval $(call derived_model,xrt_fetch_pipe_regs3,xrt_fetch_pipe,REGS=3 LINES=3 LOOKUPS=1))
 $(eval $(call derived_model,xrt_fetch_pipe_records,xrt_fetch_pipe,REGS=3 LOOKUPS=1 RECORDS=1))
 $(eval $(call derived_model,xrt_fetch_pipe_records4,xrt_fetch_pipe,RAYS=4 REGS=3 LOOKUPS=1 COMPLETION=0 \
   RECORDS=1 WHOLES=0 MAX_WAYS=1))
+$(eval $(call derived_model,xrt_fetch_pipe_shapes,xrt_fetch_pipe,REGS=3 LINES=1 LOOKUPS=1 RECORDS=1 \
+  MOTIONS=1))
 $(eval $(call derived_model,xrt_stack_wide,xrt_stack,HALF=3 MAX_DEPTH=9 PUSH_MAX=2 MARKS=1))
 
 $(MODEL_BUILD)/%.c: $(MODEL_BUILD)/%.m

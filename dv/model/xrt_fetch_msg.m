@@ -7,6 +7,7 @@ const
   MAX_WAYS: 2;
   BUFFERS: 2;                     -- replay line buffers
   RECORDS: 0;                     -- 1: rays also look up instance records as one half
+  MOTIONS: 0;                     -- 1: rays also look up motion records as the whole line
 
 type
   ray_t: scalarset(RAYS);
@@ -32,6 +33,7 @@ type
     reg: reg_t;
     buffer: buffer_t;             -- delivery still reading its line buffer
     is_record: boolean;           -- asks for one half of the line, as an instance record
+    is_motion: boolean;           -- asks for the whole line, as a motion record
     half: beat_t;
   end;
 
@@ -39,6 +41,7 @@ type
     state: reg_state_t;
     line: line_t;
     is_record: boolean;           -- reads one half and never installs
+    is_motion: boolean;           -- reads the whole line and never installs
     half: beat_t;
     beats: 0..BEATS;
     faulted: boolean;
@@ -79,16 +82,23 @@ begin
   return miss[m].state = REG_FETCH | miss[m].state = REG_QUEUED;
 end;
 
--- A record register is keyed by line and half, a whole-line register by line.
+-- A record register is keyed by line and half, a whole-line register by line
+-- and by whether it reads a motion record.
 function same_key(m: reg_t; r: ray_t): boolean;
 begin
-  if miss[m].line != ray[r].line | miss[m].is_record != ray[r].is_record then
+  if miss[m].line != ray[r].line | miss[m].is_record != ray[r].is_record |
+     miss[m].is_motion != ray[r].is_motion then
     return false;
   end;
   if miss[m].is_record then
     return miss[m].half = ray[r].half;
   end;
   return true;
+end;
+
+function bypass(m: reg_t): boolean;
+begin
+  return miss[m].is_record | miss[m].is_motion;
 end;
 
 function tag_match(w: way_t; l: line_t): boolean;
@@ -125,6 +135,7 @@ begin
     end;
   end;
   undefine ray[r].is_record;
+  undefine ray[r].is_motion;
   undefine ray[r].half;
   finish_lookup(r);
 end;
@@ -141,6 +152,7 @@ begin
   miss[m].state := REG_FREE;
   undefine miss[m].line;
   undefine miss[m].is_record;
+  undefine miss[m].is_motion;
   undefine miss[m].half;
   undefine miss[m].beats;
   undefine miss[m].faulted;
@@ -198,6 +210,7 @@ begin
       miss[m].state := REG_FETCH;
       miss[m].line := l;
       miss[m].is_record := ray[r].is_record;
+      miss[m].is_motion := ray[r].is_motion;
       if ray[r].is_record then
         miss[m].half := ray[r].half;
       else
@@ -224,14 +237,18 @@ end;
 
 -- RAYS
 
-ruleset r: ray_t; l: line_t; part: 0..BEATS do
+-- A part below BEATS is a record half, BEATS the line and BEATS + 1 the
+-- motion record of the line.
+ruleset r: ray_t; l: line_t; part: 0..BEATS+1 do
   rule "issue lookup"
-    ray[r].state = RAY_IDLE & ray[r].left > 0 & (part = BEATS | RECORDS = 1)
+    ray[r].state = RAY_IDLE & ray[r].left > 0 & (part >= BEATS | RECORDS = 1) &
+    (part <= BEATS | MOTIONS = 1)
   ==>
   begin
     ray[r].line := l;
-    ray[r].is_record := part != BEATS;
-    if part != BEATS then
+    ray[r].is_record := part < BEATS;
+    ray[r].is_motion := part > BEATS;
+    if part < BEATS then
       ray[r].half := part;
     end;
     ray[r].left := ray[r].left - 1;
@@ -302,7 +319,8 @@ end;
 -- One register walks at a time. The first delivery of a whole line installs
 -- it and hands the buffer to the pipes later, later deliveries read the
 -- installed way, and an error walk ends every waiter. Every delivery of a
--- record register is handed the line buffer, and nothing is installed.
+-- record register (a half or a motion record) is handed the line buffer, and
+-- nothing is installed.
 
 ruleset m: reg_t; b: buffer_t do
   rule "line buffer load"
@@ -342,7 +360,7 @@ ruleset m: reg_t; r: ray_t do
 
     -- Install at the first delivery of a whole line only
     if first then
-      if !miss[m].faulted & !miss[m].is_record then
+      if !miss[m].faulted & !bypass(m) then
         for w: way_t do
           assert !tag_match(w, miss[m].line) "line installed twice";
         end;
@@ -370,8 +388,9 @@ ruleset m: reg_t; r: ray_t do
       undefine ray[r].reg;
       undefine ray[r].left;
       undefine ray[r].is_record;
+      undefine ray[r].is_motion;
       undefine ray[r].half;
-    elsif first | miss[m].is_record then
+    elsif first | bypass(m) then
       ray[r].state := RAY_HANDOFF;
       ray[r].buffer := miss[m].buffer;
       undefine ray[r].reg;
@@ -449,13 +468,21 @@ invariant "a line is installed in one way at most"
 invariant "one register takes waiters for a key"
   forall a: reg_t do forall b: reg_t do
     a < b & taking_waiters(a) & taking_waiters(b) & miss[a].line = miss[b].line ->
-      (miss[a].is_record != miss[b].is_record |
+      (miss[a].is_record != miss[b].is_record | miss[a].is_motion != miss[b].is_motion |
        (miss[a].is_record & miss[b].is_record & miss[a].half != miss[b].half))
+  endforall endforall;
+
+invariant "a register serves only lookups of its own read shape"
+  forall m: reg_t do forall r: ray_t do
+    miss[m].waiter[r] ->
+      (ray[r].line = miss[m].line & ray[r].is_record = miss[m].is_record &
+       ray[r].is_motion = miss[m].is_motion &
+       (miss[m].is_record -> ray[r].half = miss[m].half))
   endforall endforall;
 
 invariant "a line is installed or pending as a whole line, never both"
   forall m: reg_t do forall w: way_t do
-    (taking_waiters(m) & !miss[m].is_record) -> !tag_match(w, miss[m].line)
+    (taking_waiters(m) & !bypass(m)) -> !tag_match(w, miss[m].line)
   endforall endforall;
 
 invariant "a waiting ray is on the list of a busy register"

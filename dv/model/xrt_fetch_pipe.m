@@ -8,6 +8,7 @@ const
   STEAL_WAIT: 4;                  -- unstalled cycles a delivery waits before it holds S1
   RECORDS: 0;                     -- 1: rays also look up instance records as one half
   WHOLES: 1;                      -- 0: rays look up records only
+  MOTIONS: 0;                     -- 1: rays also look up motion records as the whole line
   COMPLETION: 1;                  -- 0: the completion property holds trivially
 
 type
@@ -21,7 +22,7 @@ type
   buffer_t: 0..1;
   count_t: 0..RAYS;
   position_t: 0..RAYS-1;
-  part_t: 0..BEATS;               -- BEATS: the whole line, else the half of a record
+  part_t: 0..BEATS+1;             -- BEATS: the line, BEATS + 1: its motion record, else a record half
 
   row_t: array [beat_t] of line_t;
   column_mask_t: array [beat_t] of boolean;
@@ -37,6 +38,7 @@ type
     state: ray_state_t;
     line: line_t;
     is_record: boolean;           -- one half of the line, as an instance record
+    is_motion: boolean;           -- the whole line, as a motion record
     half: beat_t;
     left: 0..LOOKUPS;
   end;
@@ -45,6 +47,7 @@ type
     state: reg_state_t;
     line: line_t;
     is_record: boolean;           -- reads one half, delivers from the line buffer, never installs
+    is_motion: boolean;           -- reads the whole line, delivers from the line buffer, never installs
     half: beat_t;
     faulted: boolean;
     row: row_t;                   -- fill buffer row
@@ -138,13 +141,15 @@ begin
   return w < ways & !isundefined(tag[w]) & tag[w] = l;
 end;
 
--- A record register is keyed by line and half, a whole-line register by line.
+-- A record register is keyed by line and half, a whole-line register by line
+-- and by whether it reads a motion record.
 function cam_match(m: reg_t; r: ray_t): boolean;
 begin
   if !(miss[m].state = REG_FETCH | miss[m].state = REG_QUEUED | miss[m].state = REG_TAKEN) then
     return false;
   end;
-  if miss[m].line != ray[r].line | miss[m].is_record != ray[r].is_record then
+  if miss[m].line != ray[r].line | miss[m].is_record != ray[r].is_record |
+     miss[m].is_motion != ray[r].is_motion then
     return false;
   end;
   if miss[m].is_record then
@@ -179,6 +184,7 @@ begin
   undefine miss[m].line;
   undefine miss[m].faulted;
   undefine miss[m].is_record;
+  undefine miss[m].is_motion;
   undefine miss[m].half;
   undefine miss[m].row;
   undefine miss[m].waiters;
@@ -198,6 +204,7 @@ begin
     end;
   end;
   undefine ray[r].is_record;
+  undefine ray[r].is_motion;
   undefine ray[r].half;
   if ray[r].left > 0 then
     ray[r].state := RAY_IDLE;
@@ -213,6 +220,7 @@ begin
   ray[r].state := RAY_FAILED;
   undefine ray[r].line;
   undefine ray[r].is_record;
+  undefine ray[r].is_motion;
   undefine ray[r].half;
   undefine ray[r].left;
 end;
@@ -344,9 +352,9 @@ begin
         cam_reg := m;
       end;
     end;
-    -- A record half can be pending while its line is installed as a whole
-    -- line. The tags win, so only a whole-line lookup must not see both.
-    if !ray[s1.ray].is_record then
+    -- A record of either kind can be pending while its line is installed as
+    -- a node line. The tags win, so only a node lookup must not see both.
+    if !ray[s1.ray].is_record & !ray[s1.ray].is_motion then
       assert !(hit & cam_hit) "line seen both in the tags and in a miss register";
     end;
   end;
@@ -565,6 +573,7 @@ begin
         miss[new_reg].faulted := false;
         undefine miss[new_reg].row;
         miss[new_reg].is_record := ray[s1.ray].is_record;
+        miss[new_reg].is_motion := ray[s1.ray].is_motion;
         if ray[s1.ray].is_record then
           miss[new_reg].half := ray[s1.ray].half;
         else
@@ -603,8 +612,9 @@ begin
       next_s1.line := ray[released].line;
     elsif pick_fire then
       ray[pick].line := l;
-      ray[pick].is_record := part != BEATS;
-      if part != BEATS then
+      ray[pick].is_record := part < BEATS;
+      ray[pick].is_motion := part > BEATS;
+      if part < BEATS then
         ray[pick].half := part;
       end;
       ray[pick].left := ray[pick].left - 1;
@@ -633,7 +643,7 @@ begin
     end;
     next_walk.line := miss[next_walk.reg].line;
     next_walk.failed := miss[next_walk.reg].faulted;
-    next_walk.bypass := miss[next_walk.reg].is_record;
+    next_walk.bypass := miss[next_walk.reg].is_record | miss[next_walk.reg].is_motion;
     walk_buffer := 1 - walk_buffer;
   elsif deliver_take then
     next_walk.first := false;
@@ -732,8 +742,8 @@ end;
 ruleset pick: ray_t; l: line_t; part: part_t; beat: beat_choice_t; bad: boolean; stall: boolean;
         choice: reg_t do
   rule "clock with a pick"
-    ray[pick].state = RAY_IDLE & ray[pick].left > 0 & (part = BEATS | RECORDS = 1) &
-    (part != BEATS | WHOLES = 1) &
+    ray[pick].state = RAY_IDLE & ray[pick].left > 0 & (part >= BEATS | RECORDS = 1) &
+    (part != BEATS | WHOLES = 1) & (part <= BEATS | MOTIONS = 1) &
     clock_inputs_ok(beat, bad, stall, choice)
   ==>
   var
@@ -841,13 +851,14 @@ invariant "one register takes waiters for a key"
   forall a: reg_t do forall b: reg_t do
     a < b & miss[a].state != REG_FREE & miss[b].state != REG_FREE &
     miss[a].state != REG_WALKING & miss[b].state != REG_WALKING & miss[a].line = miss[b].line ->
-      (miss[a].is_record != miss[b].is_record |
+      (miss[a].is_record != miss[b].is_record | miss[a].is_motion != miss[b].is_motion |
        (miss[a].is_record & miss[b].is_record & miss[a].half != miss[b].half))
   endforall endforall;
 
 invariant "a line is installed or pending as a whole line, never both"
   forall m: reg_t do forall w: way_t do
-    (miss[m].state != REG_FREE & miss[m].state != REG_WALKING & !miss[m].is_record) ->
+    (miss[m].state != REG_FREE & miss[m].state != REG_WALKING & !miss[m].is_record &
+     !miss[m].is_motion) ->
       !tag_match(w, miss[m].line)
   endforall endforall;
 
@@ -857,6 +868,15 @@ invariant "a waiting ray is on exactly one list once"
       (exists m: reg_t do exists i: position_t do
          i < miss[m].count & miss[m].waiters[i] = r endexists endexists)
   endforall;
+
+invariant "a register serves only lookups of its own read shape"
+  forall m: reg_t do forall i: position_t do
+    i < miss[m].count ->
+      (ray[miss[m].waiters[i]].line = miss[m].line &
+       ray[miss[m].waiters[i]].is_record = miss[m].is_record &
+       ray[miss[m].waiters[i]].is_motion = miss[m].is_motion &
+       (miss[m].is_record -> ray[miss[m].waiters[i]].half = miss[m].half))
+  endforall endforall;
 
 invariant "a ray appears on one waiter list at most once"
   forall m: reg_t do forall i: position_t do forall j: position_t do
