@@ -42,21 +42,26 @@ Reductions
   where the overflow list holds two rays, and again with 4 (``_regs4``),
   where it is never used. Lines 0 to 4 lie in the window and
   lines 5 to 7 outside it, so set 0 holds three lines and evicts. Line data,
-  ray data, the mode and the triangle mask are tied to zero. The slot, kind,
-  line and half of each pick stay free. Its tasks restate, as shadow
+  ray data, the ray time, the mode and the triangle mask are tied to zero.
+  The slot, kind, line, half and record kind (static or motion) of each pick
+  stay free. Its tasks restate, as shadow
   properties, what the unit's concurrent assertions ``credits_in_range``,
   ``line_in_one_place`` and the ``waiter_*`` checks test in simulation.
 - The fetch harness assumes that the scheduler picks a slot only while the
-  slot has no visit in the unit, that the memory sends exactly the beats of
-  each accepted read (four for a line, two for a record half, RLAST on the
-  last, bursts of different IDs interleaved, an error on any beat), that a
+  slot has no visit in the unit, that a motion record pick is an instance
+  pick with the half bit clear (as traversal control forms it), that the
+  memory sends exactly the beats of each accepted read (four for a line or a
+  motion record, two for a record half, RLAST on the last, bursts of
+  different IDs interleaved, an error on any beat), that a
   pipe returns one credit for each line it was handed in an earlier cycle,
   and that INVALIDATE is written only while the unit is idle. ARREADY, the
   error port's ready and the picks are otherwise free.
 - The fetch tasks ``waiters``, ``lines`` and ``bursts`` are proved by
   k-induction (smtbmc with yices, induction depth 4). Each asserts
   strengthening invariants beside its properties: every visit in the unit is
-  in exactly one place with its own kind, line and half, each waiter list is
+  in exactly one place with its own kind, line, half and record kind, only
+  instance visits and instance registers carry the motion bit, each waiter
+  list is
   a chain of distinct parked slots from its head (or the walk position) to
   its tail, the register table and the AR queue follow the burst shadow, the
   walk and the pending walk carry their register's line and error flag, and
@@ -70,10 +75,14 @@ Reductions
   response, a free, a dropped stale resume, a dropped resume refused twice by
   error responses, an error burst, a pick after several others). The fetch
   cover task reaches a merge into a register whose read is outstanding
-  (cycle 7), an overflow release (12), an AXI_READ ending (13), a record's
-  later delivery handed off from the line buffer (15), each pipe holding its
-  full FIFO depth (transform 16, box 18, triangle 19) and an install that
-  evicts a valid way (24).
+  (cycle 7), an overflow release (12), an AXI_READ ending (13), a motion
+  lookup that hits a cached line (14), a record's later delivery handed off
+  from the line buffer (15), the same for a motion record (17), each pipe
+  holding its full FIFO depth (transform 16, box 18, triangle 19) and an
+  install that evicts a valid way (24). The miss-register cover task
+  also reaches a motion lookup that joins a filling motion register, an
+  error on the last beat of a motion read, and the replay start of a
+  failed motion read.
 
 Stack manager
 ~~~~~~~~~~~~~
@@ -232,13 +241,15 @@ Results
      - abc pdr
      - proved
      - unbounded
-   * - The CAM reports exactly the register that still holds a line, or the
-       same half of an instance record line. A
-       register is allocated again only after its burst, error or not, has
-       ended at its last beat and its replay has released it. The free count
-       equals the free registers. One read request leaves for each
-       allocation, with its line and half. A replay starts once per fill, after the
-       last beat, with the burst's error and waiter flags.
+   * - The CAM reports exactly the register that still holds a line in the
+       same read shape (a node line, the same half of a static record, or a
+       motion record). A register is allocated again only after its burst,
+       error or not, has ended at its last beat (the fourth for a motion
+       record) and its replay has released it. The free count equals the
+       free registers. One read request leaves for each allocation, with its
+       line and its length and half (a whole line for a node or motion
+       record). A replay starts once per fill, after the last beat, with the
+       burst's error and waiter flags.
      - ``mshr`` ``order``
      - 2 registers, 4 lines
      - abc pdr
@@ -255,7 +266,7 @@ Results
    * - Every pick leaves the fetch unit at most once, as a hand-off to the
        pipe of its kind or as an ending (WINDOW for a line outside the
        window, AXI_READ for one inside), with its line and, for a record, its
-       half. Until it leaves it is held in exactly one place (a stage, a
+       half and kind. Until it leaves it is held in exactly one place (a stage, a
        waiter list or the overflow list). A slot joins a waiter list once and
        is delivered from the register it joined. A new register starts with an empty list, and a
        register is released at its last waiter's delivery.
@@ -264,9 +275,9 @@ Results
      - k-induction
      - proved
      - unbounded
-   * - A whole line that is valid in the tags is on no register that still
-       takes waiters, and no two such registers hold the same line or record
-       half. The lookup at S1 never finds a whole line in both places. A line
+   * - A line that is valid in the tags is on no node-line register that
+       still takes waiters, and no two registers that take waiters hold the
+       same line, record half or motion record. The lookup at S1 never finds a whole line in both places. A line
        read from the data RAM at S2 is the line held in the way it reads.
      - ``fetch`` ``lines``, ``lines_regs4``
      - 4 slots, 2 or 4 registers, 2 sets of 2 ways
@@ -447,6 +458,61 @@ SymbiYosys, at most three side by side on a machine shared with other jobs
      - 24
      - pass
      - 35 s
+
+The ``fetch`` and ``mshr`` tasks were run again once the motion record had
+been added as a third read shape, two tasks side by side on a machine with
+a load of 4 to 6 on 8 cores. All 13 passed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12
+
+   * - Task
+     - Result
+     - Time
+   * - ``fetch`` ``waiters``
+     - pass
+     - 19 s
+   * - ``fetch`` ``waiters_regs4``
+     - pass
+     - 104 s
+   * - ``fetch`` ``lines``
+     - pass
+     - 5 s
+   * - ``fetch`` ``lines_regs4``
+     - pass
+     - 12 s
+   * - ``fetch`` ``bursts``
+     - pass
+     - 5 s
+   * - ``fetch`` ``bursts_regs4``
+     - pass
+     - 13 s
+   * - ``fetch`` ``credits``
+     - pass
+     - 5 s
+   * - ``fetch`` ``credits_regs4``
+     - pass
+     - 7 s
+   * - ``fetch`` ``cover``
+     - pass
+     - 36 s
+   * - ``mshr`` ``order``
+     - pass
+     - 3 s
+   * - ``mshr`` ``progress``
+     - pass
+     - 4 s
+   * - ``mshr`` ``progress_regs4``
+     - pass
+     - 38 s
+   * - ``mshr`` ``cover``
+     - pass
+     - 2 s
+
+The ``lines`` tasks needed one more strengthening invariant for the motion
+bit. Without it, induction starts from a node lookup that carries the bit,
+which the CAM keeps apart from the node register of its own line.
 
 The ``return`` ``resume`` task covers a resume sent before its candidate
 response is accepted. The return unit judges a resume against the slot state

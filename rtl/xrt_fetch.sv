@@ -17,6 +17,7 @@ module xrt_fetch
     output slot_t                   ray_rd_slot,
     output mode_e                   ray_rd_mode,
     input  pipe_ray_t               ray_rd_data,
+    input  ray_time_t               ray_rd_time,
     // pipes
     output logic                    box_valid,
     output box_in_t                 box_in,
@@ -173,6 +174,7 @@ module xrt_fetch
       .lookup_line  (s1.line),
       .lookup_record(s1.kind == FETCH_INST),
       .lookup_half  (s1.half),
+      .lookup_motion(s1.motion),
       .cam_hit      (cam_hit),
       .cam_index    (cam_index),
       .free_any     (free_any),
@@ -422,6 +424,7 @@ module xrt_fetch
   logic s4_valid;
   fetch_kind_e s4_kind;
   logic s4_wide;
+  logic s4_motion;
   slot_t s4_slot;
   logic [1:0] s4_tri_mask;
   logic [INST_W-1:0] s4_inst_id;
@@ -436,17 +439,18 @@ module xrt_fetch
     else s4_valid <= handoff;
   end
 
-  // An instance record is moved to the lower half here, so the transform
-  // input has no mux.
+  // A static record is moved to the lower half here, so the transform input
+  // has no mux. A motion record keeps its whole line.
   always_ff @(posedge clk) begin
     if (handoff) begin
       s4_kind <= s3.kind;
       s4_wide <= s3.wide;
+      s4_motion <= s3.kind == FETCH_INST && s3.motion;
       s4_slot <= s3.slot;
       s4_tri_mask <= s3.tri_mask;
       s4_inst_id <= {s3.line[INST_W-2:0], s3.half};
       s4_line[LINE_BITS-1:LINE_BITS/2] <= line_data[LINE_BITS-1:LINE_BITS/2];
-      s4_line[LINE_BITS/2-1:0] <= (s3.kind == FETCH_INST && s3.half)
+      s4_line[LINE_BITS/2-1:0] <= (s3.kind == FETCH_INST && s3.half && !s3.motion)
           ? line_data[LINE_BITS-1:LINE_BITS/2] : line_data[LINE_BITS/2-1:0];
     end
   end
@@ -467,10 +471,20 @@ module xrt_fetch
   assign tri_valid = s4_valid && (s4_kind == FETCH_TRI);
   assign tri_in = '{slot: s4_slot, tris: tri_line_t'(s4_line), tri_mask: s4_tri_mask, ray: ray};
 
+  // The reserved bytes of a motion record are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  motion_inst_t motion_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign motion_line = motion_inst_t'(s4_line);
+
   assign xform_valid = s4_valid && (s4_kind == FETCH_INST);
   assign xform_in = '{
           slot: s4_slot,
-          inst: inst_t'(s4_line[LINE_BITS/2-1:0]),
+          inst: motion_line.inst,
+          motion: s4_motion,
+          matrix1: s4_motion ? motion_line.matrix1 : '0,
+          ray_time: ray_rd_time,
           inst_id: s4_inst_id,
           origin: ray.rec.origin,
           dir: ray.rec.dir,
@@ -540,11 +554,14 @@ module xrt_fetch
 
   // A line is installed or on a register still taking waiters, never both.
   // The lookup sees the install of this cycle, so a line may be looked up in
-  // any state. Record halves are never installed, and a record register may
-  // coexist with the install of its whole line.
+  // any state. Records of either kind are never installed, and a record
+  // register may coexist with the install of its whole line.
   line_in_one_place :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(s1_valid && s1.kind != FETCH_INST && tag_hit && cam_hit));
+  motion_whole_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && s1.motion |-> s1.kind == FETCH_INST && !s1.half);
   no_pick_while_stalled :
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> advance && !(urgent && s1_valid));
   credits_in_range :
@@ -623,6 +640,10 @@ module xrt_fetch
     data_busy && s2_bypass && !s2_first && start_valid);
   c_record_hit :
   cover property (@(posedge clk) disable iff (!rst_n) s1_fire && s1_hit && s1.kind == FETCH_INST);
+  c_motion_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_fire && s1_hit && s1.motion);
+  c_motion_handoff :
+  cover property (@(posedge clk) disable iff (!rst_n) xform_valid && s4_motion);
 `endif
 
 endmodule

@@ -8,8 +8,9 @@ module xrt_fetch_mshr
     input  logic                            rst_n,
     // S1 lookup and allocation
     input  line_t                           lookup_line,
-    input  logic                            lookup_record,  // instance record, read as its half
+    input  logic                            lookup_record,  // instance record of either kind
     input  logic                            lookup_half,
+    input  logic                            lookup_motion,  // motion record, read as its line
     output logic                            cam_hit,
     output logic       [        MSHR_W-1:0] cam_index,
     output logic                            free_any,
@@ -41,7 +42,7 @@ module xrt_fetch_mshr
     input  logic                            ar_ready,
     output logic       [        MSHR_W-1:0] ar_id,
     output line_t                           ar_line,
-    output logic                            ar_record,
+    output logic                            ar_record,      // one 64-byte record half
     output logic                            ar_half,
     input  logic                            r_valid,
     input  logic       [        MSHR_W-1:0] r_id,
@@ -66,8 +67,9 @@ module xrt_fetch_mshr
   logic [Regs-1:0] queued;  // burst complete, walk not started
   logic [Regs-1:0] error;
   logic [Regs-1:0] has_inst;
-  logic [Regs-1:0] record;  // reads one 64-byte record half, never installed
+  logic [Regs-1:0] record;  // instance record, never installed
   logic [Regs-1:0] record_half;
+  logic [Regs-1:0] motion;  // motion record, read as the whole line
   line_t lines[Regs];
   logic [BeatW-1:0] beat[Regs];
 
@@ -78,7 +80,8 @@ module xrt_fetch_mshr
   always_comb begin
     for (int m = 0; m < Regs; m++) begin
       match[m] = valid[m] && !walking[m] && (lines[m] == lookup_line)
-          && (record[m] == lookup_record) && (!lookup_record || record_half[m] == lookup_half);
+          && (record[m] == lookup_record) && (motion[m] == lookup_motion)
+          && (!lookup_record || record_half[m] == lookup_half);
     end
   end
 
@@ -132,14 +135,19 @@ module xrt_fetch_mshr
 
   assign r_stage_beat = beat[r_stage_id];
 
-  // A record read fills the two columns of its half, so its count starts there.
-  function automatic logic [BeatW-1:0] first_beat(logic is_record, logic half);
-    return is_record ? BeatW'({half, 1'b0}) : '0;
+  // A record half read fills the two columns of its half, so its count
+  // starts there. A motion record is read as a whole line.
+  function automatic logic [BeatW-1:0] first_beat(logic half_read, logic half);
+    return half_read ? BeatW'({half, 1'b0}) : '0;
   endfunction
 
-  function automatic logic [BeatW-1:0] last_beat(logic is_record, logic half);
-    return is_record ? BeatW'({half, 1'b1}) : BeatW'(BEATS_PER_LINE - 1);
+  function automatic logic [BeatW-1:0] last_beat(logic half_read, logic half);
+    return half_read ? BeatW'({half, 1'b1}) : BeatW'(BEATS_PER_LINE - 1);
   endfunction
+
+  logic [Regs-1:0] half_read;
+
+  assign half_read = record & ~motion;
 
   // TABLE UPDATE
 
@@ -159,7 +167,7 @@ module xrt_fetch_mshr
         due[free_index]      <= 1'b1;
         error[free_index]    <= 1'b0;
         has_inst[free_index] <= 1'b0;
-        beat[free_index]     <= first_beat(lookup_record, lookup_half);
+        beat[free_index]     <= first_beat(lookup_record && !lookup_motion, lookup_half);
       end
       if (inst_valid) has_inst[inst_index] <= 1'b1;
       if (r_stage_valid) begin
@@ -181,6 +189,7 @@ module xrt_fetch_mshr
       lines[free_index]       <= lookup_line;
       record[free_index]      <= lookup_record;
       record_half[free_index] <= lookup_half;
+      motion[free_index]      <= lookup_motion;
     end
   end
 
@@ -259,7 +268,7 @@ module xrt_fetch_mshr
     if (ar_pop) begin
       ar_id     <= ar_queue[ar_head];
       ar_line   <= lines[ar_queue[ar_head]];
-      ar_record <= record[ar_queue[ar_head]];
+      ar_record <= half_read[ar_queue[ar_head]];
       ar_half   <= record_half[ar_queue[ar_head]];
     end
   end
@@ -312,7 +321,7 @@ module xrt_fetch_mshr
   last_on_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
     r_stage_valid |-> r_stage_last == (r_stage_beat == last_beat(
-      record[r_stage_id], record_half[r_stage_id]
+      half_read[r_stage_id], record_half[r_stage_id]
   )));
   release_without_beats_due :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -356,7 +365,7 @@ module xrt_fetch_mshr
   assert property (@(posedge clk) disable iff (!rst_n)
     !(r_stage_valid && r_stage_last) || (valid[r_stage_id] && due[r_stage_id]
         && r_stage_beat == last_beat(
-      record[r_stage_id], record_half[r_stage_id]
+      half_read[r_stage_id], record_half[r_stage_id]
   )));
 
   // COVER POINTS
@@ -364,6 +373,7 @@ module xrt_fetch_mshr
   logic [Regs-1:0] requested;  // AR accepted since allocation
   logic join_fresh;  // the joined register has no beat yet
   logic beat_record;
+  logic beat_motion;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,8 +384,9 @@ module xrt_fetch_mshr
     end
   end
 
-  assign join_fresh  = beat[cam_index] == first_beat(record[cam_index], record_half[cam_index]);
-  assign beat_record = record[r_stage_id];
+  assign join_fresh  = beat[cam_index] == first_beat(half_read[cam_index], record_half[cam_index]);
+  assign beat_record = half_read[r_stage_id];
+  assign beat_motion = motion[r_stage_id];
 
   c_merge_waiting_ar :
   cover property (@(posedge clk) disable iff (!rst_n) join_valid && !requested[cam_index]);
@@ -390,26 +401,40 @@ module xrt_fetch_mshr
   cover property (@(posedge clk) disable iff (!rst_n)
     join_valid && !due[cam_index] && !queued[cam_index]);
   c_record_merge :
-  cover property (@(posedge clk) disable iff (!rst_n) join_valid && record[cam_index]);
+  cover property (@(posedge clk) disable iff (!rst_n) join_valid && half_read[cam_index]);
+  c_motion_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) join_valid && motion[cam_index]);
 
   c_error_beat_0 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    r_stage_valid && r_stage_error && !beat_record && r_stage_beat == BeatW'(0));
+    r_stage_valid && r_stage_error && !beat_record && !beat_motion && r_stage_beat == BeatW'(0));
   c_error_beat_1 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    r_stage_valid && r_stage_error && !beat_record && r_stage_beat == BeatW'(1));
+    r_stage_valid && r_stage_error && !beat_record && !beat_motion && r_stage_beat == BeatW'(1));
   c_error_beat_2 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    r_stage_valid && r_stage_error && !beat_record && r_stage_beat == BeatW'(2));
+    r_stage_valid && r_stage_error && !beat_record && !beat_motion && r_stage_beat == BeatW'(2));
   c_error_beat_3 :
   cover property (@(posedge clk) disable iff (!rst_n)
-    r_stage_valid && r_stage_error && !beat_record && r_stage_beat == BeatW'(3));
+    r_stage_valid && r_stage_error && !beat_record && !beat_motion && r_stage_beat == BeatW'(3));
   c_record_error_beat_0 :
   cover property (@(posedge clk) disable iff (!rst_n)
     r_stage_valid && r_stage_error && beat_record && !r_stage_beat[0]);
   c_record_error_beat_1 :
   cover property (@(posedge clk) disable iff (!rst_n)
     r_stage_valid && r_stage_error && beat_record && r_stage_beat[0]);
+  c_motion_error_beat_0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_stage_valid && r_stage_error && beat_motion && r_stage_beat == BeatW'(0));
+  c_motion_error_beat_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_stage_valid && r_stage_error && beat_motion && r_stage_beat == BeatW'(1));
+  c_motion_error_beat_2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_stage_valid && r_stage_error && beat_motion && r_stage_beat == BeatW'(2));
+  c_motion_error_beat_3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_stage_valid && r_stage_error && beat_motion && r_stage_beat == BeatW'(3));
 `endif
 
 endmodule

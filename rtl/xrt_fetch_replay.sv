@@ -66,6 +66,7 @@ module xrt_fetch_replay
     fetch_kind_e kind;
     logic wide;
     logic half;
+    logic motion;
     logic [1:0] tri_mask;
   } waiter_t;
 
@@ -86,6 +87,7 @@ module xrt_fetch_replay
           kind: append_req.kind,
           wide: append_req.wide,
           half: append_req.half,
+          motion: append_req.motion,
           tri_mask: append_req.tri_mask
       };
     end
@@ -230,6 +232,7 @@ module xrt_fetch_replay
           wide: current.wide,
           line: walk_line,
           half: current.half,
+          motion: current.motion,
           tri_mask: current.tri_mask
       };
   assign deliver_first = walk_first;
@@ -286,6 +289,7 @@ module xrt_fetch_replay
           wide: released.wide,
           line: overflow_lines[overflow_head],
           half: released.half,
+          motion: released.motion,
           tri_mask: released.tri_mask
       };
 

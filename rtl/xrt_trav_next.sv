@@ -41,8 +41,13 @@ module xrt_trav_next
         if (mode == MODE_TLAS) begin
           wants_fetch   = 1'b1;
           step.req.kind = FETCH_INST;
-          step.req.line = {1'b0, target[29:1]};
-          step.req.half = target[0];
+          if (ref_motion(target)) begin
+            step.req.line   = LINE_W'(target[28:0]);
+            step.req.motion = 1'b1;
+          end else begin
+            step.req.line = LINE_W'(target[28:1]);
+            step.req.half = target[0];
+          end
         end else begin
           step.finish = 1'b1;
           step.status = ST_NESTED_INSTANCE;

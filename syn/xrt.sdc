@@ -92,6 +92,7 @@ set connections {
   registered xrt_return.free_valid {xrt_intake.free_valid xrt_sched.free_valid}
   registered xrt_return.free_slot {xrt_intake.free_slot xrt_sched.free_slot}
   registered xrt_raystore.rd_data {xrt_fetch.ray_rd_data}
+  registered xrt_raystore.rd_time {xrt_fetch.ray_rd_time}
   registered xrt_fetch.ar_valid {xrt_mem_port.node_ar_valid}
   registered xrt_fetch.ar_id {xrt_mem_port.node_ar_id}
   registered xrt_fetch.ar_line {xrt_mem_port.node_ar_line}

@@ -11,6 +11,7 @@ module xrt_fv_fetch
     input fetch_kind_e       pick_kind,
     input logic        [2:0] pick_line_code,  // lines 0 to 4 in the window, 5 to 7 outside
     input logic              pick_half,
+    input logic              pick_motion,
     input logic              invalidate,
     input logic              err_ready,
     input logic              ar_ready,
@@ -95,6 +96,7 @@ module xrt_fv_fetch
     pick.kind = pick_kind;
     pick.line = line_t'(pick_line_code);
     pick.half = pick_half;
+    pick.motion = pick_motion;
   end
 
   xrt_fetch #(
@@ -111,6 +113,7 @@ module xrt_fv_fetch
       .ray_rd_slot (ray_rd_slot),
       .ray_rd_mode (ray_rd_mode),
       .ray_rd_data ('0),
+      .ray_rd_time ('0),
       .box_valid   (box_valid),
       .box_in      (box_in),
       .box_credit  (box_credit),
@@ -168,6 +171,7 @@ module xrt_fv_fetch
   fetch_kind_e kind_h[SLOTS];
   logic [2:0] line_h[SLOTS];
   logic half_h[SLOTS];
+  logic motion_h[SLOTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -181,6 +185,7 @@ module xrt_fv_fetch
           kind_h[s] <= pick_kind;
           line_h[s] <= pick_line_code;
           half_h[s] <= pick_half;
+          motion_h[s] <= pick_motion;
         end
       end
     end
@@ -309,17 +314,18 @@ module xrt_fv_fetch
   // ENVIRONMENT
 
   // The scheduler picks a slot only while the slot has no line visit in the
-  // unit, with a defined kind. Software invalidates only while the unit is
-  // idle.
+  // unit, with a defined kind. A motion record is an instance visit with the
+  // half bit clear. Software invalidates only while the unit is idle.
   logic env_pick_ok;
   logic env_invalidate_ok;
 
   assign env_pick_ok = !pick_valid
-      || (int'(pick_code) < SLOTS && !in_unit_h[pick_code] && pick_kind != fetch_kind_e'(2'd3));
+      || (int'(pick_code) < SLOTS && !in_unit_h[pick_code] && pick_kind != fetch_kind_e'(2'd3)
+      && (!pick_motion || (pick_kind == FETCH_INST && !pick_half)));
   assign env_invalidate_ok = !invalidate || !busy;
 
   // The memory sends the beats of each accepted read, two for a record half
-  // and four for a line, bursts of different IDs interleaved freely.
+  // and four for a line or a motion record, bursts of different IDs interleaved freely.
   logic env_beat_ok;
 
   assign env_beat_ok = !r_valid || (int'(r_code) < REGS && beats_h[r_code] != '0);
@@ -466,13 +472,15 @@ module xrt_fv_fetch
     lists_ok = lists_ok || !rst_n;
   end
 
-  // Strengthening invariant. Every place holds the kind, line and half that
-  // its slot asked for, and an error is held only with its cause.
+  // Strengthening invariant. Every place holds the kind, line, half and
+  // record kind that its slot asked for, and an error is held only with its
+  // cause.
   logic payload_ok;
 
-  function automatic logic request_of(slot_t slot, fetch_kind_e kind, line_t line, logic half);
-    return int'(slot) < SLOTS && kind == kind_h[slot[1:0]] && line == line_t'(line_h[slot[1:0]])
-        && half == half_h[slot[1:0]];
+  function automatic logic request_of(fetch_req_t req);
+    return int'(req.slot) < SLOTS && req.kind == kind_h[req.slot[1:0]]
+        && req.line == line_t'(line_h[req.slot[1:0]]) && req.half == half_h[req.slot[1:0]]
+        && req.motion == motion_h[req.slot[1:0]];
   endfunction
 
   function automatic logic error_of(logic error, status_e status, line_t line);
@@ -483,37 +491,34 @@ module xrt_fv_fetch
   always_comb begin
     payload_ok = 1'b1;
     if (u_fetch.s1_valid) begin
-      payload_ok = payload_ok &&
-          request_of(u_fetch.s1.slot, u_fetch.s1.kind, u_fetch.s1.line, u_fetch.s1.half);
+      payload_ok = payload_ok && request_of(u_fetch.s1);
     end
     if (u_fetch.append_valid) begin
-      payload_ok = payload_ok && request_of(
-        u_fetch.append_req.slot,
-        u_fetch.append_req.kind,
-        u_fetch.append_req.line,
-        u_fetch.append_req.half
-      ) && int'(u_fetch.append_req.line) < WINDOW;
+      payload_ok = payload_ok && request_of(u_fetch.append_req) &&
+          int'(u_fetch.append_req.line) < WINDOW;
     end
     if (u_fetch.s2_valid) begin
-      payload_ok = payload_ok &&
-          request_of(u_fetch.s2.slot, u_fetch.s2.kind, u_fetch.s2.line, u_fetch.s2.half) &&
+      payload_ok = payload_ok && request_of(u_fetch.s2) &&
           error_of(u_fetch.s2_error, u_fetch.s2_status, u_fetch.s2.line);
     end
     if (u_fetch.s3_valid) begin
-      payload_ok = payload_ok &&
-          request_of(u_fetch.s3.slot, u_fetch.s3.kind, u_fetch.s3.line, u_fetch.s3.half) &&
+      payload_ok = payload_ok && request_of(u_fetch.s3) &&
           error_of(u_fetch.s3_error, u_fetch.s3_status, u_fetch.s3.line);
     end
     if (u_fetch.s4_valid) begin
       payload_ok = payload_ok && int'(u_fetch.s4_slot) < SLOTS
           && u_fetch.s4_kind == kind_h[u_fetch.s4_slot[1:0]]
+          && u_fetch.s4_motion == (kind_h[u_fetch.s4_slot[1:0]] == FETCH_INST
+          && motion_h[u_fetch.s4_slot[1:0]])
           && u_fetch.s4_inst_id == INST_W'({line_h[u_fetch.s4_slot[1:0]],
           half_h[u_fetch.s4_slot[1:0]]}) && int'(line_h[u_fetch.s4_slot[1:0]]) < WINDOW;
     end
     for (int s = 0; s < SLOTS; s++) begin
       if (parked_h[s]) begin
         payload_ok = payload_ok && int'(parked_on_h[s]) < REGS
-            && u_fetch.u_mshr.lines[parked_on_h[s]] == line_t'(line_h[s]);
+            && u_fetch.u_mshr.lines[parked_on_h[s]] == line_t'(line_h[s])
+            && u_fetch.u_mshr.record[parked_on_h[s]] == (kind_h[s] == FETCH_INST)
+            && u_fetch.u_mshr.motion[parked_on_h[s]] == motion_h[s];
       end
       if (in_unit_h[s]) begin
         payload_ok = payload_ok && int'(kind_h[s]) < 3;
@@ -521,7 +526,8 @@ module xrt_fv_fetch
       if (parked_h[s] || overflowed[s]) begin
         payload_ok = payload_ok && int'(line_h[s]) < WINDOW
             && u_fetch.u_replay.waiter[s].kind == kind_h[s]
-            && u_fetch.u_replay.waiter[s].half == half_h[s];
+            && u_fetch.u_replay.waiter[s].half == half_h[s]
+            && u_fetch.u_replay.waiter[s].motion == motion_h[s];
       end
     end
     for (int m = 0; m < REGS; m++) begin
@@ -677,7 +683,35 @@ module xrt_fv_fetch
 
   assert property (@(posedge clk) replay_state_ok);
 
-  // No two registers that still take waiters hold one line or record half.
+  // Strengthening invariant. Only instance visits, their waiter entries and
+  // instance registers carry the motion bit.
+  logic shape_ok;
+
+  function automatic logic shape_of(fetch_kind_e kind, logic motion);
+    return !motion || kind == FETCH_INST;
+  endfunction
+
+  always_comb begin
+    shape_ok = (!u_fetch.s1_valid || shape_of(u_fetch.s1.kind, u_fetch.s1.motion)) &&
+        (!u_fetch.append_valid || shape_of(u_fetch.append_req.kind, u_fetch.append_req.motion)) &&
+        (!u_fetch.s2_valid || shape_of(u_fetch.s2.kind, u_fetch.s2.motion)) &&
+        (!u_fetch.s3_valid || shape_of(u_fetch.s3.kind, u_fetch.s3.motion));
+    for (int s = 0; s < SLOTS; s++) begin
+      shape_ok = shape_ok &&
+          shape_of(u_fetch.u_replay.waiter[s].kind, u_fetch.u_replay.waiter[s].motion);
+    end
+    for (int m = 0; m < REGS; m++) begin
+      if (u_fetch.u_mshr.valid[m]) begin
+        shape_ok = shape_ok && (!u_fetch.u_mshr.motion[m] || u_fetch.u_mshr.record[m]);
+      end
+    end
+    shape_ok = shape_ok || !rst_n;
+  end
+
+  assert property (@(posedge clk) shape_ok);
+
+  // No two registers that still take waiters hold one line, record half or
+  // motion record.
   logic one_register_ok;
 
   always_comb begin
@@ -687,6 +721,7 @@ module xrt_fv_fetch
         if (u_fetch.u_mshr.valid[m] && !u_fetch.u_mshr.walking[m] && u_fetch.u_mshr.valid[n]
             && !u_fetch.u_mshr.walking[n] && u_fetch.u_mshr.lines[n] == u_fetch.u_mshr.lines[m]
             && u_fetch.u_mshr.record[n] == u_fetch.u_mshr.record[m]
+            && u_fetch.u_mshr.motion[n] == u_fetch.u_mshr.motion[m]
             && (!u_fetch.u_mshr.record[m]
             || u_fetch.u_mshr.record_half[n] == u_fetch.u_mshr.record_half[m])) begin
           one_register_ok = 1'b0;
@@ -751,9 +786,9 @@ module xrt_fv_fetch
       in_stage = u_fetch.u_mshr.r_stage_valid && int'(u_fetch.u_mshr.r_stage_id) == m;
       is_walk = u_fetch.u_replay.walk_valid && int'(u_fetch.u_replay.walk_index) == m;
       is_pending = u_fetch.u_replay.pending_valid && int'(u_fetch.u_replay.pending_index) == m;
-      total = u_fetch.u_mshr.record[m] ? 3'(BEATS_PER_LINE / 2) : 3'(BEATS_PER_LINE);
+      total = u_fetch.u_mshr.half_read[m] ? 3'(BEATS_PER_LINE / 2) : 3'(BEATS_PER_LINE);
       counted = 3'(u_fetch.u_mshr.beat[m])
-          - (u_fetch.u_mshr.record[m] ? {1'b0, u_fetch.u_mshr.record_half[m], 1'b0} : 3'd0);
+          - (u_fetch.u_mshr.half_read[m] ? {1'b0, u_fetch.u_mshr.record_half[m], 1'b0} : 3'd0);
       allocated += int'(state_h[m] == REG_ALLOCATED);
       table_ok = table_ok && state_h[m] <= REG_WALKING && beats_h[m] <= total
           && (state_h[m] != REG_FREE || beats_h[m] == '0);
@@ -785,7 +820,7 @@ module xrt_fv_fetch
         && int'(u_fetch.free_count) == REGS - $countones(u_fetch.u_mshr.valid);
     if (ar_valid) begin
       table_ok = table_ok && int'(ar_id) < REGS && state_h[ar_code] == REG_ALLOCATED
-          && ar_record == u_fetch.u_mshr.record[ar_code]
+          && ar_record == u_fetch.u_mshr.half_read[ar_code]
           && ar_half == u_fetch.u_mshr.record_half[ar_code];
     end
     begin
@@ -900,6 +935,8 @@ module xrt_fv_fetch
   end
 
   cover property (@(posedge clk) rst_n && xform_valid && buffer_handoff);
+  cover property (@(posedge clk) rst_n && xform_valid && xform_in.motion && buffer_handoff);
+  cover property (@(posedge clk) rst_n && u_fetch.s1_fire && u_fetch.s1_hit && u_fetch.s1.motion);
   cover property (@(posedge clk) rst_n && in_pipe_h[0] == depth[0]);
   cover property (@(posedge clk) rst_n && in_pipe_h[1] == depth[1]);
   cover property (@(posedge clk) rst_n && in_pipe_h[2] == depth[2]);

@@ -6,8 +6,9 @@ module xrt_fv_mshr
 ) (
     input logic       clk,
     input logic [1:0] lookup_code,    // line number, four lines are enough to collide
-    input logic       lookup_record,  // instance record, one half of the line
+    input logic       lookup_record,  // instance record of either kind
     input logic       lookup_half,
+    input logic       lookup_motion,  // motion record, the whole line
     input logic       alloc_want,
     input logic       inst_valid,
     input logic [1:0] inst_code,
@@ -100,6 +101,7 @@ module xrt_fv_mshr
       .lookup_line  (lookup_line),
       .lookup_record(lookup_record),
       .lookup_half  (lookup_half),
+      .lookup_motion(lookup_motion),
       .cam_hit      (cam_hit),
       .cam_index    (cam_index),
       .free_any     (free_any),
@@ -151,8 +153,9 @@ module xrt_fv_mshr
   logic [REGS-1:0][2:0] beats_h;  // beats still to come once the request is out
   logic [REGS-1:0] error_h;
   logic [REGS-1:0] inst_h;
-  logic [REGS-1:0] record_h;  // a record read of one half, two beats
+  logic [REGS-1:0] record_h;  // an instance record, never installed
   logic [REGS-1:0] half_h;
+  logic [REGS-1:0] motion_h;  // a motion record, four beats, else a record half of two
   logic [AGE_W-1:0] ar_age_h[REGS];
   logic [AGE_W-1:0] start_age_h[REGS];
 
@@ -174,6 +177,7 @@ module xrt_fv_mshr
         inst_h[m] <= 1'b0;
         record_h[m] <= 1'b0;
         half_h[m] <= 1'b0;
+        motion_h[m] <= 1'b0;
         ar_age_h[m] <= '0;
         start_age_h[m] <= '0;
       end
@@ -187,13 +191,14 @@ module xrt_fv_mshr
           inst_h[m]   <= 1'b0;
           record_h[m] <= lookup_record;
           half_h[m]   <= lookup_half;
+          motion_h[m] <= lookup_motion;
         end
         if (inst_valid && inst_code == 2'(m)) begin
           inst_h[m] <= 1'b1;
         end
         if (ar_take && ar_code == 2'(m)) begin
           ar_due_h[m] <= 1'b0;
-          beats_h[m]  <= record_h[m] ? 3'(BEATS_PER_LINE / 2) : 3'(BEATS_PER_LINE);
+          beats_h[m] <= (record_h[m] && !motion_h[m]) ? 3'(BEATS_PER_LINE / 2) : 3'(BEATS_PER_LINE);
         end
         if (r_valid && r_code == 2'(m)) begin
           beats_h[m] <= beats_h[m] - 3'd1;
@@ -269,6 +274,9 @@ module xrt_fv_mshr
   assume property (@(posedge clk) env_beat_ok);
   assume property (@(posedge clk) env_fill_ok);
 
+  // A motion record lookup is an instance lookup with the half bit clear
+  assume property (@(posedge clk) !lookup_motion || (lookup_record && !lookup_half));
+
 `ifdef FV_PROGRESS
   assume property (@(posedge clk) ar_ready);
   assume property (@(posedge clk) start_take == start_valid);
@@ -282,14 +290,14 @@ module xrt_fv_mshr
     cam_ok = 1'b1;
     for (int m = 0; m < REGS; m++) begin
       if (matching_h[m] && line_h[m] == lookup_code && record_h[m] == lookup_record
-          && (!lookup_record || half_h[m] == lookup_half)) begin
+          && motion_h[m] == lookup_motion && (!lookup_record || half_h[m] == lookup_half)) begin
         cam_ok = cam_ok && cam_hit && cam_code == 2'(m);
       end
     end
     if (cam_hit) begin
       cam_ok = cam_ok && int'(cam_index) < REGS && matching_h[cam_code]
           && line_h[cam_code] == lookup_code && record_h[cam_code] == lookup_record
-          && (!lookup_record || half_h[cam_code] == lookup_half);
+          && motion_h[cam_code] == lookup_motion && (!lookup_record || half_h[cam_code] == lookup_half);
     end
     cam_ok = cam_ok || !rst_n;
   end
@@ -318,7 +326,8 @@ module xrt_fv_mshr
   logic ar_ok;
   assign ar_ok = !rst_n || !ar_take
       || (int'(ar_id) < REGS && ar_due_h[ar_code] && ar_line == line_t'(line_h[ar_code])
-      && ar_record == record_h[ar_code] && (!ar_record || ar_half == half_h[ar_code]));
+      && ar_record == (record_h[ar_code] && !motion_h[ar_code])
+      && (!ar_record || ar_half == half_h[ar_code]));
   assert property (@(posedge clk) ar_ok);
 
   // A replay starts once per fill, after the last beat, with the burst's
@@ -348,6 +357,9 @@ module xrt_fv_mshr
   cover property (@(posedge clk) rst_n && cam_hit && state_h[cam_code] == REG_STARTED);
   cover property (@(posedge clk) rst_n && r_valid && r_error && !r_last);
   cover property (@(posedge clk) rst_n && free_count == '0);
+  cover property (@(posedge clk) rst_n && cam_hit && lookup_motion && state_h[cam_code] == REG_FILLING);
+  cover property (@(posedge clk) rst_n && r_valid && r_error && r_last && motion_h[r_code]);
+  cover property (@(posedge clk) rst_n && start_take && motion_h[start_code] && error_h[start_code]);
 `endif
 
 endmodule

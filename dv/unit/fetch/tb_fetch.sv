@@ -34,6 +34,7 @@ module tb_fetch;
   slot_t ray_rd_slot;
   mode_e ray_rd_mode;
   pipe_ray_t ray_rd_data;
+  ray_time_t ray_rd_time;
   logic box_valid;
   box_in_t box_in;
   logic box_credit;
@@ -85,6 +86,7 @@ module tb_fetch;
       .ray_rd_slot (ray_rd_slot),
       .ray_rd_mode (ray_rd_mode),
       .ray_rd_data (ray_rd_data),
+      .ray_rd_time (ray_rd_time),
       .box_valid   (box_valid),
       .box_in      (box_in),
       .box_credit  (box_credit),
@@ -180,6 +182,10 @@ module tb_fetch;
     return pipe_ray_t'(bits[$bits(pipe_ray_t)-1:0]);
   endfunction
 
+  function automatic ray_time_t time_value(slot_t slot);
+    return '{ray_time: mix({16'h71e5, 8'(slot), 8'h01}), w0: mix({16'h71e5, 8'(slot), 8'h02})};
+  endfunction
+
   // TEST KNOBS
 
   string test_name;
@@ -196,10 +202,12 @@ module tb_fetch;
   int credit_delay_max;
   int err_ready_pct;
   int inst_pct;
+  int motion_pct;  // instance picks that name a motion record
   int hold_r;  // R beats held back until released
   int invalidate_every;  // picks between idle invalidates, 0 for none
   int reset_at;  // cycle of a reset under traffic, 0 for none
   int error_line;  // the next read of this line fails, -1 for none
+  int error_line_beat;  // beat of that read that carries the error
   int err_ready_force;  // -1 random, else the value of err_ready
   int credit_hold;  // credits are kept back while set
 
@@ -221,8 +229,11 @@ module tb_fetch;
   fetch_req_t slot_req[Slots];
   int slot_time[Slots];
 
-  // A line is read whole (part 0) or as one of its record halves (part 1 + half).
+  // A line is read whole (part 0) or as one of its record halves (part 1 +
+  // half). A motion record (part 3) is read whole as well, so the memory side
+  // sees the same burst as for part 0 and books both under part 0.
   localparam int Parts = 3;
+  localparam int MotionPart = 3;
 
   typedef struct {
     int id;
@@ -242,6 +253,7 @@ module tb_fetch;
   int line_open[MaxLines][Parts];  // bursts in flight for the line
   logic line_waiting[MaxLines][Parts];  // completed clean burst not yet delivered
   int record_reads;
+  int whole_reads[MaxLines];  // line-sized reads, node and motion alike
   typedef struct {
     line_t line;
     int part;
@@ -261,6 +273,8 @@ module tb_fetch;
   int delivered_pipe[Pipes];
   int ended_window;
   int ended_axi;
+  int ended_axi_motion;
+  int ended_axi_other;
   int hit_count;
   int miss_count;
 
@@ -281,10 +295,31 @@ module tb_fetch;
     return (kind == FETCH_NODE) ? 0 : (kind == FETCH_TRI) ? 1 : 2;
   endfunction
 
-  // Instance records are read as their own half and never share a read with
-  // the whole line.
+  // Instance records are read as their own half or line and never share a
+  // read with a lookup of another kind.
   function automatic int part_of(fetch_req_t req);
-    return (req.kind == FETCH_INST) ? 1 + int'(req.half) : 0;
+    if (req.kind == FETCH_INST) return req.motion ? MotionPart : 1 + int'(req.half);
+    return 0;
+  endfunction
+
+  function automatic int read_of(int part);
+    return (part == MotionPart) ? 0 : part;
+  endfunction
+
+  // Lookups in flight that need a whole-line read of a line: node or
+  // triangle lookups count as one kind and motion lookups as the other.
+  function automatic int whole_kinds(line_t line);
+    logic line_kind;
+    logic motion_kind;
+    line_kind   = 1'b0;
+    motion_kind = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      if (slot_busy[s] && slot_req[s].line == line) begin
+        if (part_of(slot_req[s]) == 0) line_kind = 1'b1;
+        if (part_of(slot_req[s]) == MotionPart) motion_kind = 1'b1;
+      end
+    end
+    return int'(line_kind) + int'(motion_kind);
   endfunction
 
   // DELIVERY CHECKS
@@ -299,7 +334,7 @@ module tb_fetch;
     if (pipe_of(req.kind) != pipe) fail($sformatf("slot %0d delivered to pipe %0d", slot, pipe));
     if ({1'b0, req.line} >= window_lines)
       fail($sformatf("slot %0d line outside window delivered", slot));
-    if (int'(req.line) < MaxLines) line_waiting[req.line][part_of(req)] = 1'b0;
+    if (int'(req.line) < MaxLines) line_waiting[req.line][read_of(part_of(req))] = 1'b0;
     if (int'(req.line) == watch_line && watch_delivered == 0 && watch_done_time > 0) begin
       watch_delivered = cycle;
       if (cycle - watch_done_time > watch_limit) begin
@@ -355,11 +390,25 @@ module tb_fetch;
     req  = slot_req[xform_in.slot];
     ray  = ray_value(xform_in.slot, req.mode);
     data = line_value(req.line, epoch);
-    inst = req.half ? inst_t'(data[LINE_BITS-1:LINE_BITS/2]) : inst_t'(data[LINE_BITS/2-1:0]);
+    if (req.motion) begin
+      // Bytes 0-63 are the record with M0, bytes 64-111 are M1
+      inst = inst_t'(data[511:0]);
+      if (xform_in.matrix1 != data[895:512] || !xform_in.motion)
+        fail($sformatf("motion record %0d M1 wrong, slot %0d", req.line, xform_in.slot));
+      if (xform_in.inst_id != {req.line[28:0], 1'b0})
+        fail($sformatf("motion record index wrong, slot %0d", xform_in.slot));
+    end else begin
+      inst = req.half ? inst_t'(data[LINE_BITS-1:LINE_BITS/2]) : inst_t'(data[LINE_BITS/2-1:0]);
+      if (xform_in.matrix1 != '0 || xform_in.motion)
+        fail($sformatf("static record %0d.%0d marked as motion, slot %0d", req.line, req.half,
+                       xform_in.slot));
+      if (xform_in.inst_id != {req.line[INST_W-2:0], req.half})
+        fail($sformatf("instance index wrong, slot %0d", xform_in.slot));
+    end
     if (xform_in.inst != inst)
       fail($sformatf("instance record %0d.%0d wrong, slot %0d", req.line, req.half, xform_in.slot));
-    if (xform_in.inst_id != {req.line[INST_W-2:0], req.half})
-      fail($sformatf("instance index wrong, slot %0d", xform_in.slot));
+    if (xform_in.ray_time != time_value(xform_in.slot))
+      fail($sformatf("ray time wrong, slot %0d", xform_in.slot));
     if (xform_in.origin != ray.rec.origin || xform_in.dir != ray.rec.dir || xform_in.tmin != ray.rec.tmin
         || xform_in.flags != ray.rec.flags || xform_in.mask != ray.rec.mask)
       fail($sformatf("instance ray wrong, slot %0d", xform_in.slot));
@@ -386,7 +435,7 @@ module tb_fetch;
       legal  = 1'b0;
       oldest = -1;
       for (int i = 0; i < failed_reads.size(); i++) begin
-        if (failed_reads[i].line == req.line && failed_reads[i].part == part_of(req)
+        if (failed_reads[i].line == req.line && failed_reads[i].part == read_of(part_of(req))
             && failed_reads[i].done_time < cycle) begin
           if (failed_reads[i].first_end == 0 || failed_reads[i].first_end >= slot_time[err.slot])
             legal = 1'b1;
@@ -401,6 +450,8 @@ module tb_fetch;
              req.line
              ));
       ended_axi++;
+      if (req.kind == FETCH_INST && req.motion) ended_axi_motion++;
+      else ended_axi_other++;
     end else begin
       fail($sformatf("ray end with status %0d", err.status));
     end
@@ -430,6 +481,8 @@ module tb_fetch;
     req.kind = (roll < inst_pct) ? FETCH_INST : (roll < inst_pct + (100 - inst_pct) / 2) ? FETCH_NODE : FETCH_TRI;
     req.wide = (req.kind == FETCH_NODE) && ($urandom_range(0, 1) == 1);
     req.half = 1'($urandom_range(0, 1));
+    req.motion = (req.kind == FETCH_INST) && ($urandom_range(0, 99) < motion_pct);
+    if (req.motion) req.half = 1'b0;
     req.tri_mask = 2'($urandom_range(0, 3));
     if ($urandom_range(0, 99) < outside_pct) begin
       req.line = ($urandom_range(0, 3) == 0) ? '1 :
@@ -556,16 +609,20 @@ module tb_fetch;
         burst.hold_last = 1'b0;
         if (int'(burst.line) == error_line) begin
           burst.error = 1'b1;
-          burst.error_beat = burst.beat;
+          burst.error_beat = burst.beat + error_line_beat;
+          if (burst.error_beat > burst.last_beat) burst.error_beat = burst.last_beat;
           error_line = -1;
         end
         ar_count++;
         if (record) record_reads++;
+        else if (int'(burst.line) < MaxLines) whole_reads[burst.line]++;
         if (axi_req.ar.addr < WindowBase || (record ? offset[5:0] != '0 : offset[6:0] != '0)
             || int'(burst.line) >= MaxLines || {1'b0, burst.line} >= window_lines)
           fail($sformatf("AR address %h outside the window or misaligned", axi_req.ar.addr));
         else begin
-          if (line_open[burst.line][burst.part] != 0 || line_waiting[burst.line][burst.part])
+          // A line may have a node read and a motion record read at once.
+          if (line_open[burst.line][burst.part] + int'(line_waiting[burst.line][burst.part])
+              >= (record ? 1 : whole_kinds(burst.line)))
             fail($sformatf(
                  "second read of line %0d part %0d while its miss register is live",
                  burst.line,
@@ -585,6 +642,8 @@ module tb_fetch;
           if (!wanted)
             fail($sformatf("record read of line %0d part %0d that no lookup asked for", burst.line,
                            burst.part));
+        end else if (int'(burst.line) < MaxLines && whole_kinds(burst.line) == 0) begin
+          fail($sformatf("line read of line %0d that no lookup asked for", burst.line));
         end
         if (!(axi_req.ar.len == 8'd3 || axi_req.ar.len == 8'd1) || axi_req.ar.size != 3'd5
             || axi_req.ar.burst != AXI_BURST_INCR || axi_req.ar.cache != 4'b0011
@@ -668,6 +727,8 @@ module tb_fetch;
     ray_rd_stage_valid <= ray_rd_valid;
     ray_rd_stage_slot  <= ray_rd_slot;
     ray_rd_stage_mode  <= ray_rd_mode;
+    if (ray_rd_stage_valid) ray_rd_time <= time_value(ray_rd_stage_slot);
+    else ray_rd_time <= '{ray_time: $urandom, w0: $urandom};
     if (ray_rd_stage_valid) ray_rd_data <= ray_value(ray_rd_stage_slot, ray_rd_stage_mode);
     else
       ray_rd_data <= pipe_ray_t'({
@@ -712,6 +773,11 @@ module tb_fetch;
   int cover_record_hit;
   int cover_record_install;
   int cover_miss_beside_urgent;
+  int cover_motion_merge;
+  int cover_motion_hit;
+  int cover_motion_install;
+  int cover_motion_error_walk;
+  int cover_collision;  // a beat wrote the column a replay row read wanted
   int cover_format_hit[2];  // node lines from a hit, by format
   int cover_format_replay[2];  // node lines from a replay, by format
   int cover_format_join;  // a node lookup joined a register whose first waiter has the other format
@@ -763,6 +829,21 @@ module tb_fetch;
         cover_record_install++;
       if (u_fetch.s1_fire && !u_fetch.s1_to_s2 && u_fetch.deliver_take && u_fetch.urgent)
         cover_miss_beside_urgent++;
+      if (u_fetch.append_valid && !u_fetch.append_overflow && !u_fetch.append_alloc
+          && u_fetch.append_req.kind == FETCH_INST && u_fetch.append_req.motion)
+        cover_motion_merge++;
+      if (u_fetch.s1_fire && u_fetch.s1_hit && u_fetch.s1.kind == FETCH_INST && u_fetch.s1.motion)
+        cover_motion_hit++;
+      if (u_fetch.s1_fire && u_fetch.install_valid && u_fetch.s1.kind == FETCH_INST
+          && u_fetch.s1.motion && u_fetch.s1.line == u_fetch.s2.line)
+        cover_motion_install++;
+      if (u_fetch.deliver_take && u_fetch.deliver_error && u_fetch.deliver_bypass
+          && u_fetch.deliver.motion)
+        cover_motion_error_walk++;
+      if (u_fetch.u_mshr.r_stage_valid
+          && u_fetch.fill_want[u_fetch.u_mshr.r_stage_beat]
+          && u_fetch.fill_row != u_fetch.u_mshr.r_stage_id)
+        cover_collision++;
       if (u_fetch.s2_go && !u_fetch.s2_error && u_fetch.s2.kind == FETCH_NODE) begin
         if (u_fetch.s2_replay) cover_format_replay[u_fetch.s2.wide]++;
         else cover_format_hit[u_fetch.s2.wide]++;
@@ -823,12 +904,14 @@ module tb_fetch;
     credit_delay_max = 40;
     err_ready_pct    = 70;
     inst_pct         = 20;
+    motion_pct       = 40;
     hold_r           = 0;
     invalidate_every = 0;
     reset_at         = 0;
     watch_line       = -1;
     watch_limit      = 0;
     error_line       = -1;
+    error_line_beat  = 0;
     err_ready_force  = -1;
     credit_hold      = 0;
   endtask
@@ -892,6 +975,16 @@ module tb_fetch;
     req.kind = FETCH_INST;
     req.line = line_t'(line);
     req.half = 1'(half);
+    forced.push_back(req);
+  endfunction
+
+  function automatic void force_motion(int line);
+    fetch_req_t req;
+    req = '0;
+    req.mode = MODE_TLAS;
+    req.kind = FETCH_INST;
+    req.line = line_t'(line);
+    req.motion = 1'b1;
     forced.push_back(req);
   endfunction
 
@@ -1089,6 +1182,22 @@ module tb_fetch;
   int reads_before;
   int record_joined;
   int record_read_again;
+  int whole_before;
+  int motion_before;
+  int other_before;
+  int motion_joined;
+  int motion_read_again;
+
+  task automatic wait_bursts(int count, string name);
+    int waited;
+    waited = 0;
+    while (bursts.size() < count && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (bursts.size() != count)
+      fail($sformatf("%s: %0d reads held, expected %0d", name, bursts.size(), count));
+  endtask
 
   task automatic run_meet(string name);
     int sets;
@@ -1252,13 +1361,100 @@ module tb_fetch;
           force_record(line, 0);
           force_pick(line, FETCH_TRI);
         end
+        "motion_shapes": begin
+          // A motion record, a record half and the line itself, all of one
+          // line: three reads outstanding together, each shared by its own
+          // kind only.
+          record_reads_before = record_reads;
+          whole_before = whole_reads[line];
+          hold_r = 1;
+          force_motion(line);
+          force_record(line, offset % 2);
+          force_pick(line, FETCH_NODE);
+          force_motion(line);
+          force_record(line, offset % 2);
+          force_pick(line, FETCH_TRI);
+          force_motion(line);
+          wait_bursts(3, name);
+          repeat (20) @(posedge clk);
+          hold_r = 0;
+          release_held();
+          wait_idle(DrainLimit);
+          if (record_reads - record_reads_before != 1 || whole_reads[line] - whole_before != 2)
+            fail($sformatf(
+                 "motion_shapes: %0d record and %0d line reads, expected 1 and 2",
+                 record_reads - record_reads_before,
+                 whole_reads[line] - whole_before
+                 ));
+        end
+        "motion_hit": begin
+          // A motion read is held while the line is read and installed as a
+          // node or triangle line. Motion lookups after that hit, those
+          // around the install join the held read or hit the new way.
+          whole_before = whole_reads[line];
+          hold_r = 1;
+          force_motion(line);
+          wait_bursts(1, name);
+          hold_r = 0;
+          force_pick(line, (offset % 2 == 0) ? FETCH_NODE : FETCH_TRI);
+          wait_last_beat(line);
+          repeat (offset) @(posedge clk);
+          force_motion(line);
+          force_motion(line);
+          repeat (40) @(posedge clk);
+          force_motion(line);
+          repeat (40) @(posedge clk);
+          release_held();
+          wait_idle(DrainLimit);
+          if (whole_reads[line] - whole_before != 2)
+            fail($sformatf("motion_hit: %0d line reads, expected 2", whole_reads[line] - whole_before));
+        end
+        "motion_append": begin
+          // A motion lookup joins the read, or reads again once the walk
+          // has started.
+          whole_before = whole_reads[line];
+          force_motion(line);
+          force_motion(line);
+          wait_last_beat(line);
+          repeat (offset) @(posedge clk);
+          force_motion(line);
+          wait_idle(DrainLimit);
+          if (whole_reads[line] - whole_before == 1) motion_joined++;
+          else if (whole_reads[line] - whole_before == 2) motion_read_again++;
+          else fail($sformatf("motion_append: %0d line reads", whole_reads[line] - whole_before));
+        end
+        "motion_error": begin
+          // The motion read fails on one of its four beats. Its waiters end
+          // with AXI_READ after the last beat, and the node and record
+          // reads of the same line deliver.
+          error_line = line;
+          error_line_beat = offset % 4;
+          motion_before = ended_axi_motion;
+          other_before = ended_axi_other;
+          force_motion(line);
+          force_motion(line);
+          force_pick(line, FETCH_NODE);
+          force_record(line, 0);
+          force_motion(line);
+          wait_last_beat(line);
+          repeat (offset) @(posedge clk);
+          force_motion(line);
+          force_pick(line, FETCH_TRI);
+          wait_idle(DrainLimit);
+          if (ended_axi_motion - motion_before < 3 || ended_axi_other != other_before)
+            fail($sformatf(
+                 "motion_error: %0d motion and %0d other rays ended with AXI_READ, expected 3 or 4 and 0",
+                 ended_axi_motion - motion_before,
+                 ended_axi_other - other_before
+                 ));
+        end
         default: fail($sformatf("unknown case %s", name));
       endcase
       wait_idle(DrainLimit);
       credit_hold = 0;
       err_ready_force = -1;
       if (watch_line >= 0 && watch_delivered == 0 && name != "error_same_line" && name != "stall_append"
-          && name != "record_error")
+          && name != "record_error" && name != "motion_error")
         fail($sformatf("%s: line %0d never delivered", name, line));
     end
     case (name)
@@ -1293,8 +1489,114 @@ module tb_fetch;
         if (cover_record_error_walk == 0) fail("no failed record read ended its waiters");
         if (ended_axi == 0) fail("no ray ended with AXI_READ");
       end
+      "motion_shapes": if (cover_motion_merge == 0) fail("no motion lookup joined a motion read");
+      "motion_hit": begin
+        if (cover_motion_hit == 0) fail("no motion lookup hit a cached line");
+        if (cover_motion_install == 0) fail("no motion lookup met the install of its line");
+      end
+      "motion_append": begin
+        if (motion_joined == 0) fail("no motion lookup joined a read before its walk");
+        if (motion_read_again == 0) fail("no motion lookup after its walk started read again");
+      end
+      "motion_error":
+      if (cover_motion_error_walk == 0) fail("no failed motion read ended its waiters");
       default: ;
     endcase
+  endtask
+
+  // The last beat of a motion read in register A arrives while register B's
+  // replay reads its fill-buffer row. The beat must land, and B's first
+  // delivery may come one cycle later than without the collision. Each
+  // offset releases A's last beat that much after B's last beat.
+  int collide_row;
+  int collide_beat_reg;
+  int cover_collision_pair;
+
+  always @(posedge clk) begin
+    if (rst_n && u_fetch.u_mshr.r_stage_valid && int'(u_fetch.u_mshr.r_stage_id) == collide_beat_reg
+        && int'(u_fetch.fill_row) == collide_row
+        && u_fetch.fill_want[u_fetch.u_mshr.r_stage_beat] && u_fetch.u_mshr.r_stage_beat == 2'd3)
+      cover_collision_pair++;
+  end
+
+  task automatic run_collision();
+    int reg_a;
+    int reg_b;
+    int base;
+    int index_a;
+    int index_b;
+    int latency[12];
+    logic collided[12];
+    int clean_best;
+    int collisions_before;
+    reg_a = (Regs > 40) ? 9 : 1;
+    reg_b = (Regs > 40) ? 40 : Regs - 2;
+    base = 100;
+    error_pct = 0;
+    outside_pct = 0;
+    latency_min = 4;
+    latency_max = 4;
+    beat_pct = 100;
+    credit_delay_max = 2;
+    err_ready_pct = 100;
+    collide_row = reg_b;
+    collide_beat_reg = reg_a;
+    clean_best = -1;
+    for (int offset = 0; offset < 12; offset++) begin
+      fresh_cache();
+      // Registers are taken lowest first, so the i-th miss owns register i.
+      hold_r = 1;
+      for (int i = 0; i <= reg_b; i++) begin
+        if (i == reg_a) force_motion(base + i);
+        else force_pick(base + i, FETCH_NODE);
+      end
+      wait_bursts(reg_b + 1, "motion_collision");
+      hold_r = 0;
+      index_a = burst_of(base + reg_a);
+      index_b = burst_of(base + reg_b);
+      if (index_a < 0 || index_b < 0 || bursts[index_a].id != reg_a || bursts[index_b].id != reg_b) begin
+        fail("motion_collision: reads not owned by the expected registers");
+        release_held();
+        wait_idle(DrainLimit);
+        return;
+      end
+      for (int i = 0; i < bursts.size(); i++) begin
+        if (i != index_a && i != index_b) bursts[i].hold = 1'b0;
+      end
+      while (bursts.size() > 2) @(posedge clk);
+      repeat (40) @(posedge clk);
+      index_a = burst_of(base + reg_a);
+      bursts[index_a].hold = 1'b0;
+      bursts[index_a].hold_last = 1'b1;
+      while (bursts[burst_of(base + reg_a)].beat != bursts[burst_of(base + reg_a)].last_beat)
+        @(posedge clk);
+      watch_line = base + reg_b;
+      watch_done_time = 0;
+      watch_delivered = 0;
+      watch_limit = 1000;
+      bursts[burst_of(base + reg_b)].hold = 1'b0;
+      collisions_before = cover_collision_pair;
+      while (watch_done_time == 0) @(posedge clk);
+      repeat (offset) @(posedge clk);
+      bursts[burst_of(base + reg_a)].hold_last = 1'b0;
+      wait_idle(DrainLimit);
+      latency[offset] = watch_delivered - watch_done_time;
+      collided[offset] = cover_collision_pair != collisions_before;
+      if (!collided[offset] && (clean_best < 0 || latency[offset] < clean_best))
+        clean_best = latency[offset];
+      if (debug)
+        $display("%0d: offset %0d latency %0d collided %0d", cycle, offset, latency[offset],
+                 collided[offset]);
+    end
+    watch_line = -1;
+    if (cover_collision_pair == 0)
+      fail($sformatf("no beat of register %0d met the row read of register %0d", reg_a, reg_b));
+    if (clean_best < 0) fail("every offset collided, no latency to compare with");
+    for (int offset = 0; offset < 12; offset++) begin
+      if (collided[offset] && latency[offset] > clean_best + 1)
+        fail($sformatf("offset %0d: replay of register %0d took %0d cycles, %0d without a collision",
+                       offset, reg_b, latency[offset], clean_best));
+    end
   endtask
 
   initial begin
@@ -1317,6 +1619,8 @@ module tb_fetch;
     watch_delivered = 0;
     inst_line = -1;
     inst_delivered = 0;
+    collide_row = -1;
+    collide_beat_reg = -1;
     reads_open_max = 0;
     ar_count = 0;
     record_reads = 0;
@@ -1378,11 +1682,16 @@ module tb_fetch;
       end
       "steal": run_steal();
       "error_same_line", "append_last", "install_line", "victim_hit", "stall_append", "urgent_miss",
-          "record_merge", "record_append", "record_hold", "record_error", "formats": begin
+          "record_merge", "record_append", "record_hold", "record_error", "formats", "motion_shapes",
+          "motion_hit", "motion_append", "motion_error": begin
         window_lines = (LINE_W + 1)'(MaxLines);
         run_meet(test_name);
       end
       "inst_jump": run_inst_jump();
+      "motion_collision": begin
+        window_lines = (LINE_W + 1)'(MaxLines);
+        run_collision();
+      end
       "inst_start": run_inst_start();
       "install": begin
         // Few sets and lines, so S1 meets the install on its own set and line
@@ -1413,6 +1722,10 @@ module tb_fetch;
         cover_inst_jump, cover_error_walk, cover_column_blocked);
     $display("covered: failed read met by a lookup %0d, replay held by a stall %0d",
              cover_error_same_line, cover_stalled_replay);
+    $display(
+        "covered: motion joins %0d, hits %0d, at install %0d, failed walks %0d, beat against row read %0d",
+        cover_motion_merge, cover_motion_hit, cover_motion_install, cover_motion_error_walk,
+        cover_collision);
     if (picks_done == 0) fail("no pick completed");
     for (int s = 0; s < Slots; s++)
     if (slot_busy[s]) fail($sformatf("slot %0d never completed", s));

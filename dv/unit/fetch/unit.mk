@@ -8,8 +8,10 @@ FETCH_TB := dv/unit/fetch/tb_fetch.sv
 FETCH_VFLAGS := $(VERILATOR_FLAGS) --binary --top-module tb_fetch -Wno-fatal -Wno-lint -Wno-style
 FETCH_SMALL_TESTS := random stress errors overflow invalidate reset steal inst_jump inst_start install \
 	error_same_line append_last install_line victim_hit stall_append urgent_miss record_merge \
-	record_append record_hold record_error formats
-FETCH_DEFAULT_TESTS := random stress errors overflow steal inst_jump inst_start install formats
+	record_append record_hold record_error formats motion_shapes motion_hit motion_append motion_error \
+	motion_collision
+FETCH_DEFAULT_TESTS := random stress errors overflow steal inst_jump inst_start install formats \
+	motion_collision
 FETCH_SEEDS ?= 1 2 3
 # With FAIL_FAST set the target stops at its first failing run (the mutant runs)
 FAIL_FAST ?=
