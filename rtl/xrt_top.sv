@@ -512,6 +512,28 @@ module xrt_top
   assume property (@(posedge clk) disable iff (!rst_n)
       resume_valid && !resume_ready |=> resume_valid && $stable(resume))
   else $error("resume command changed before it was accepted");
+  // The transform sends its result ahead of the object record write, and
+  // the pipeline from the result to the next fetch read is longer than that
+  // gap. A BLAS read of a slot whose record is still due would see the old one.
+  logic [CFG.num_slots-1:0] object_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      object_due <= '0;
+    end else begin
+      if (xform_out_valid && xform_out.result == XF_ENTER) begin
+        object_due[xform_out.slot] <= 1'b1;
+      end
+      if (obj_wr_valid) begin
+        object_due[obj_wr.slot] <= 1'b0;
+      end
+    end
+  end
+
+  object_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ray_rd_valid && ray_rd_mode == MODE_BLAS |-> !object_due[ray_rd_slot])
+  else $error("object record of slot %0d read before its write", ray_rd_slot);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

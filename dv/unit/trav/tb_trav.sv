@@ -259,7 +259,7 @@ module tb_trav;
   function automatic sched_push_t fetch(int slot, fetch_kind_e kind, int line, mode_e mode,
                                         logic half = 1'b0, logic [1:0] mask = 2'b00,
                                         logic express = 1'b0, logic first = 1'b0,
-                                        logic wide = 1'b0);
+                                        logic wide = 1'b0, logic motion = 1'b0);
     sched_push_t result;
     result = '0;
     result.req.slot = slot_t'(slot);
@@ -268,6 +268,7 @@ module tb_trav;
     result.req.wide = wide;
     result.req.line = line_t'(line);
     result.req.half = half;
+    result.req.motion = motion;
     result.req.tri_mask = mask;
     result.express = express;
     result.first = first;
@@ -1306,8 +1307,13 @@ module tb_trav;
                                                                      2'b11), .express(express),
                    .first(first));
       default:
-      return fetch(slot, FETCH_INST, int'(child[29:1]), mode, .half(child[0]), .express(express),
-                   .first(first));
+      if (child[29]) begin
+        return fetch(slot, FETCH_INST, int'(child[28:0]), mode, .motion(1'b1), .express(express),
+                     .first(first));
+      end else begin
+        return fetch(slot, FETCH_INST, int'(child[28:1]), mode, .half(child[0]), .express(express),
+                     .first(first));
+      end
     endcase
   endfunction
 
