@@ -199,7 +199,8 @@ Every address the unit issues lies in the window, with the whole transfer
 inside it. An ``RRESP`` or ``BRESP`` other than OKAY is an error. An error on
 any beat of a node read ends every ray waiting for that line with AXI_READ,
 and nothing of that line is cached. An error on any beat of a record read of
-either kind ends every ray waiting for that record with AXI_READ.
+either kind ends every ray waiting for that record with AXI_READ. In both
+cases the waiters end after the last beat of the burst has arrived.
 
 Instance records of both kinds are never cached. Rays that miss on one
 record while its read is outstanding share that read, and a ray that looks
@@ -936,7 +937,7 @@ Address      Name                Access        Reset       Fields
 0x034        IRQ_STATUS          ro            0           0 LOG (error log not empty)
 0x040+4c     ERR_COUNT[c]        ro, wc        0           saturating count of events with code c (2 to 15)
 0x080        LOG_STATUS          ro, wc        0           5:0 entries, 31:16 dropped entries (saturating)
-0x084        LOG_HEAD0           ro            0           31 valid, 28:24 code, 23:16 slot, 15:0 tag
+0x084        LOG_HEAD0           ro            0           31 valid, 30:29 read 0, 28:24 code, 23:16 slot, 15:0 tag
 0x088        LOG_HEAD1           ro, pop       0           info of the head entry, a read pops it
 0x090        ERR_COUNT_TIME      ro, wc        0           saturating count of events with code 16 (BAD_TIME)
 0x0C0        PERF_CYCLES         ro, wc        0           cycles since the last clear
