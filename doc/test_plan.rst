@@ -95,6 +95,29 @@ wide_deep_overflow_blas    chain of 36 wide nodes into an instance, BLAS stack b
 wide_resume_evicted        candidates in wide BLASes resumed after 1,500 to 3,000 cycles
 wide_reset_traffic         two resets in mid-traffic on a wide TLAS under backpressure
 bench_wide                 the benchmark's instances, BLASes and rays built of wide nodes
+motion_random              static and motion instances of every shape, masks, flags and
+                           candidates, rays at random times
+motion_turn                every instance turns 90 degrees about z over the frame, rays
+                           at random times
+motion_mirror              every instance mirrors one axis over the frame, rays at times
+                           around the singular one
+motion_mirror_half         the mirror pair with every ray at time 0.5
+motion_bad_m1              motion records with a NaN or infinite element in M1 alone
+motion_wide_tlas           wide TLAS of static and motion instances over wide, FP32 and
+                           mixed BLASes
+motion_fp32_tlas           FP32 TLAS of static and motion instances over wide and FP32
+                           BLASes, masks and flags
+motion_line_share          motion record lines also read as record halves and triangle
+                           lines, references of the other kind
+motion_resume_evicted      candidates in motion instances resumed after 1,500 to 3,000
+                           cycles
+motion_axi_error           read errors on random lines of a TLAS of motion instances
+motion_reset_traffic       two resets in mid-traffic over static and motion instances
+bad_time_mix               10% malformed rays, bad times among them, over static and
+                           motion instances
+motion_latency             a few rays at a time over static and motion records, latency
+                           of BLAS entry by record kind and of BLAS exit
+bench_motion               the benchmark with every instance in motion, random times
 =========================  =========================================================
 
 The reference model has no timing. Where the specification lets timing
@@ -280,6 +303,33 @@ model's self-check, which ``make test`` runs on every case before the
 simulations. The key ``ray_mask_zero`` gives that share of the rays a mask
 of zero.
 
+The motion cases build a share of the instances as motion records with the
+scene key ``motion``. ``motion_shape`` picks the pair of matrices: ``turn``
+is a 90 degree turn about z, ``mirror`` runs from the identity to a mirror of
+one axis and is singular at time 0.5 alone, ``equal`` repeats M0 as M1,
+``bad_m1`` puts a NaN or an infinity in M1 only, and ``mixed`` draws from all
+of them and from random rotations, scales and translations at both ends.
+``ray_time`` sets the rays' times (``zero``, ``one``, ``negzero``, ``half``,
+``random``, ``mirror`` for 0.5 and the four floats nearest to it, or
+``mixed``). The generator bounds each motion instance over the whole frame,
+as Well-formed scenes requires, so the opaque cases keep the brute-force
+check at each ray's own time. No key places rays at one chosen time such as
+0.25, so motion_turn draws random times, and each of its rays is checked
+by brute force at its time. ``line_share`` makes that share of motion
+record lines also reachable as a static record half and as a triangle
+line, and ``motion_mismatch`` gives that share of instance references the
+other kind than the record they name. ``bad_time`` gives that share of the
+rays a NaN, infinite or out-of-range time, and the ``malformed`` rays
+carry bad times among their other faults.
+
+The testbench drives each ray's time from the model and checks the 5-bit
+status of every response, the 5-bit code of every log entry and
+ERR_COUNT_TIME beside the other error counters. The keys
+``expect_min_motion_entered``, ``expect_min_motion_bad_interpolated`` and
+``expect_min_motion_bad_m1`` give the least number of checked rays whose
+walk entered a motion instance, met one that only its interpolated matrix
+makes bad, or met one that is bad by a non-finite M1.
+
 Targets
 -------
 
@@ -303,7 +353,27 @@ exit_latency_loaded       at most 4     bench            the same maximum, print
 wide_rays_per_kcycle      at least the  bench_wide       rays per 1,000 cycles
                           figure of
                           bench
+instance_latency_static   at most 40    motion_latency   maximum uncontended cycles from a
+                                                         static record to first BLAS lookup
+instance_latency_motion   at most 40    motion_latency   the same from a motion record
+instance_latency_starved  at most 40    motion_latency   the same, over the samples with a
+                                                         starvation pick in the wait
+exit_latency_uncontended  at most 4     motion_latency   maximum uncontended cycles from
+                                                         BLAS exit to next TLAS lookup
 ========================  ============  ===============  ==================================
+
+The latency monitor marks a BLAS exit as uncontended when no other express
+ray was waiting at the decision of traversal control, and no other ray's
+lookup took S1 before its own, except one starvation pick. A BLAS entry
+must also have had the replay path to itself: no other ray waited on its
+record read, and no other line read completed from 8 cycles before the
+record's last beat to the decision. A sample counts as starved when the
+scheduler's starvation pick (``take_starve``) comes in a cycle from the
+decision to the ray's lookup. motion_latency sends a ray about every 500
+cycles, so only a few rays are in flight, and it fails when one of its four
+maxima is above its limit or has no sample. The monitor also prints the
+maxima of every sample and the cycles from the record's last beat to the
+entry decision for each kind, without a limit.
 
 Cases bench and bench_wide run the same instances, BLASes and rays, in FP32
 nodes and in wide nodes, and each prints its rays per 1,000 cycles, node
@@ -311,6 +381,36 @@ visits per ray and bytes read per ray. Node visits per cycle is the wrong
 measure for the wide build, because it reads fewer node lines per ray while
 the record and triangle reads stay. Its target is therefore that it carries
 at least the rays per 1,000 cycles of bench, measured in the same run.
+
+bench_motion runs the benchmark with every instance a motion record and
+random ray times. It has no target, and the report prints its rays per
+1,000 cycles and bytes read per ray beside those of bench. Node visits per
+cycle stays a target of bench alone.
+
+Two runs of ``make test-top`` on the release 1.2 RTL, before the whole
+release was merged, passed all 75 cases (71 cases and 4 benchmark cases)
+and gave the same figures.
+
+=====================================  ===============  ================
+Figure                                 Case             Value
+=====================================  ===============  ================
+node visits per cycle                  bench            0.820
+rays per 1,000 cycles                  bench            17.30
+rays per 1,000 cycles                  bench_motion     13.22
+bytes read per ray                     bench            1,400.3
+bytes read per ray                     bench_motion     2,208.6
+instance record to BLAS lookup, max    latency          38
+static record, uncontended max         motion_latency   40 (206 samples)
+motion record, uncontended max         motion_latency   38 (335 samples)
+with a starvation pick, max            motion_latency   40 (6 samples)
+BLAS exit, uncontended max             motion_latency   4
+=====================================  ===============  ================
+
+A run with the coverage instruments, on another state of the same RTL,
+also passed all 75 cases and met every target above, with 39 cycles in
+case latency. Its top-level cases alone reached 96.9% of the line points
+and 98.6% of the branch points of ``rtl/`` and hit every testbench cover
+point, the new ones included.
 
 Testbench cover points
 ----------------------
@@ -355,10 +455,11 @@ Status codes and log events
 port: ``hit``, ``miss``, ``bad_origin``, ``bad_direction``,
 ``zero_direction``, ``bad_interval``, ``bad_flags``, ``mask_zero``,
 ``visit_limit``, ``window``, ``nested_instance``, ``axi_read``,
-``axi_write`` and ``stack_overflow``.
+``axi_write``, ``stack_overflow`` and ``bad_time``.
 
 ``cg_log.cp_code`` has one bin for each code read from the error log (codes
-2 to 15), with the same names plus ``bad_matrix`` and ``bad_resume``.
+2 to 16), with the same names plus ``bad_matrix`` and ``bad_resume``. The
+``bad_time`` bins of both are hit by bad_time_mix.
 
 =================================  ============================================  =================
 Event                              Cover point                                   Case
@@ -477,6 +578,42 @@ seven pushes that claim the half of a       ``cg_wide.cp_event.seven_push_refill
 TLAS refill
 ray request with a wide TLAS root           ``c_ray_wide_root``                              wide_blas_opaque
 ==========================================  ===============================================  ==========================
+
+Motion records
+~~~~~~~~~~~~~~
+
+The model points are sampled at the final response of a ray whose walk met
+the event. The testbench judges a motion record that the walk takes, and
+whose mask passes, from its bytes at the ray's time, by the matrix check of
+Instance transform. A bad outcome counts only when the model also logs
+BAD_MATRIX for that instance. The other points watch the fetch unit's
+lookups (``s1``, ``s1_hit``) and miss register allocations (``alloc_valid``,
+``free_index``) by name, which gives each read at the AXI port its kind.
+A flat netlist has none of them, so the gate-level run does not hit them.
+
+=====================================  ===============================================  ======================
+Event                                  Cover point                                      Case
+=====================================  ===============================================  ======================
+ray retired with BAD_TIME              ``cg_status.cp_status.bad_time``                 bad_time_mix
+BAD_TIME read from the error log       ``cg_log.cp_code.bad_time``                      bad_time_mix
+motion instance entered (model)        ``cg_motion.cp_event.entered``                   motion_random
+finite M0 and M1 that each pass the    ``cg_motion.cp_event.bad_interpolated``          motion_mirror_half
+check, bad at the ray's time (model)
+finite M0, NaN or infinite element in  ``cg_motion.cp_event.bad_m1``                    motion_bad_m1
+M1 (model)
+motion record at time -0 (model)       ``cg_motion.cp_event.time_neg_zero``             motion_fp32_tlas
+motion record at time 1 (model)        ``cg_motion.cp_event.time_one``                  motion_fp32_tlas
+motion record lookup that hits a       ``cg_motion.cp_event.cached``                    motion_line_share
+cached line
+motion record read open beside a       ``cg_motion.cp_event.meets_half``                motion_line_share
+record half read of its line
+motion record read open beside a node  ``cg_motion.cp_event.meets_line``                motion_line_share
+or triangle line read of its line
+error beat on a motion record read     ``cg_motion.cp_event.read_error``                motion_axi_error
+=====================================  ===============================================  ======================
+
+The same monitor fails the case when a motion record read is not a
+four-beat read of a whole line, or a record half read not a two-beat read.
 
 Design cover points
 -------------------

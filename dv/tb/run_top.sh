@@ -157,6 +157,30 @@ if has_case latency; then
   target exit_latency "$(figure latency exit_latency_max)" 4 at-most \
     "BLAS exit to next TLAS lookup, case latency"
 fi
+# uncontended samples only, a starvation pick in the wait included
+if has_case motion_latency; then
+  target instance_latency_static "$(figure motion_latency static_latency_max)" 40 at-most \
+    "static record to first BLAS lookup, case motion_latency"
+  target instance_latency_motion "$(figure motion_latency motion_latency_max)" 40 at-most \
+    "motion record to first BLAS lookup, case motion_latency"
+  target instance_latency_starved "$(figure motion_latency starved_latency_max)" 40 at-most \
+    "record to first BLAS lookup with a starvation pick in the wait, case motion_latency"
+  target exit_latency_uncontended "$(figure motion_latency exit_uncontended_latency_max)" 4 at-most \
+    "BLAS exit to next TLAS lookup, case motion_latency"
+fi
+
+# MEASUREMENTS WITHOUT A TARGET
+
+if has_case bench && has_case bench_motion; then
+  static=$(figure bench good_rays_per_kcycle)
+  motion=$(figure bench_motion good_rays_per_kcycle)
+  if [ -z "$static" ] || [ -z "$motion" ]; then
+    echo "MEASURE bench_motion not measured"
+    unexpected=$((unexpected + 1))
+  else
+    echo "MEASURE bench_motion $motion rays per 1,000 cycles against $static of bench, bytes read a ray $(figure bench_motion bytes_per_ray) against $(figure bench bytes_per_ray) (no target)"
+  fi
+fi
 
 # COVER POINTS
 

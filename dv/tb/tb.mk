@@ -15,11 +15,15 @@ TB_CASES ?= blas_opaque blas_random zero_dir_planes ancestor_loop bad_rays windo
             wide_blas_opaque wide_blas_random wide_planes wide_tlas_fp32_blas wide_blas_fp32_tlas \
             wide_mixed_blas wide_mixed_tlas wide_bad_nodes wide_bad_tlas wide_inverted wide_window_fault \
             wide_ancestor_loop wide_loop_push7_limit1000 wide_loop_push7_limit4096 wide_deep_stack \
-            wide_deep_tlas wide_deep_overflow wide_deep_overflow_blas wide_resume_evicted wide_reset_traffic
-TB_TARGET_CASES ?= bench bench_malformed bench_wide
-TB_BENCH ?= bench_blas bench bench_malformed bench_wide
-# scenes for the model self-check alone, none at present
-TB_MODEL_CASES ?=
+            wide_deep_tlas wide_deep_overflow wide_deep_overflow_blas wide_resume_evicted wide_reset_traffic \
+            motion_random motion_turn motion_mirror motion_mirror_half motion_bad_m1 motion_wide_tlas \
+            motion_fp32_tlas motion_line_share motion_resume_evicted motion_axi_error motion_reset_traffic \
+            bad_time_mix motion_latency
+TB_TARGET_CASES ?= bench bench_malformed bench_wide bench_motion
+TB_BENCH ?= bench_blas bench bench_malformed bench_wide bench_motion
+# scenes for the model self-check alone
+TB_MODEL_CASES ?= model_motion_mixed model_motion_turn model_motion_mirror model_motion_share model_motion_wide \
+                  model_motion_bad_m1
 
 VERILATOR ?= verilator
 TB_VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
@@ -73,7 +77,8 @@ ref-test: $(TB_BUILD)/xrt_ref_test
 # The cases run side by side, longest first, and are reported in list order.
 TB_LONG_CASES := deep_stack bench bench_wide stack_fill_error bench_malformed wide_deep_tlas blas_opaque \
                  spill_write_late spill_write_error resume_evicted wide_resume_evicted loop_push1_limit4096 \
-                 loop_push3_limit4096 wide_loop_push7_limit4096 wide_deep_stack window_spill_tlas
+                 loop_push3_limit4096 wide_loop_push7_limit4096 wide_deep_stack window_spill_tlas \
+                 bench_motion motion_latency motion_resume_evicted
 TB_RUN_ORDER = $(filter $(TB_CASES) $(TB_TARGET_CASES),$(TB_LONG_CASES)) \
                $(filter-out $(TB_LONG_CASES),$(TB_CASES) $(TB_TARGET_CASES))
 TB_STATUS = $(addprefix $(TB_BUILD)/,$(addsuffix .status,$(TB_RUN_ORDER)))
@@ -95,6 +100,7 @@ bench: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_cache_sim
 	sh dv/tb/run_top.sh $(TB_BUILD) $(TB_KNOWN) $(TB_BENCH)
 	grep '^READS' $(TB_BUILD)/bench.log
 	grep '^READS' $(TB_BUILD)/bench_wide.log
+	grep '^READS' $(TB_BUILD)/bench_motion.log
 
 test-top-poppy: $(TB_BUILD)/xrt_ref_test
 	mkdir -p $(TB_BUILD)/poppy

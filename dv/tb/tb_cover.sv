@@ -10,7 +10,13 @@ module tb_cover
     input logic     resp_ready,
     input resp_t    resp,
     input axi_req_t axi_req,
-    input axi_rsp_t axi_rsp
+    input axi_rsp_t axi_rsp,
+    // fetch S1 and miss register allocation
+    input logic lookup_valid,
+    input fetch_req_t lookup,
+    input logic lookup_hit,
+    input logic alloc_valid,
+    input logic [MSHR_W-1:0] alloc_index
 );
 
   // MODEL EVENTS
@@ -59,10 +65,19 @@ module tb_cover
     EV_WIDE_TLAS_ROOT        = 47,
     EV_WIDE_BLAS_ROOT        = 48,
     EV_WIDE_PUSH7_CROSS      = 49,
-    EV_WIDE_PUSH7_REFILL     = 50
+    EV_WIDE_PUSH7_REFILL     = 50,
+    EV_MOTION_ENTERED        = 51,
+    EV_MOTION_BAD_INTERP     = 52,
+    EV_MOTION_BAD_M1         = 53,
+    EV_MOTION_TIME_NEG_ZERO  = 54,
+    EV_MOTION_TIME_ONE       = 55,
+    EV_MOTION_CACHED         = 56,  // from here on sampled by this module
+    EV_MOTION_MEETS_HALF     = 57,
+    EV_MOTION_MEETS_LINE     = 58,
+    EV_MOTION_READ_ERROR     = 59
   } event_e;
 
-  localparam int EVENTS = 51;
+  localparam int EVENTS = 56;  // bits reported by the DPI side
 
   covergroup cg_model with function sample (int event_index);
     cp_event: coverpoint event_index {
@@ -129,6 +144,22 @@ module tb_cover
     }
   endgroup
 
+  // MOTION RECORDS
+
+  covergroup cg_motion with function sample (int event_index);
+    cp_event: coverpoint event_index {
+      bins entered = {EV_MOTION_ENTERED};
+      bins bad_interpolated = {EV_MOTION_BAD_INTERP};
+      bins bad_m1 = {EV_MOTION_BAD_M1};
+      bins time_neg_zero = {EV_MOTION_TIME_NEG_ZERO};
+      bins time_one = {EV_MOTION_TIME_ONE};
+      bins cached = {EV_MOTION_CACHED};
+      bins meets_half = {EV_MOTION_MEETS_HALF};
+      bins meets_line = {EV_MOTION_MEETS_LINE};
+      bins read_error = {EV_MOTION_READ_ERROR};
+    }
+  endgroup
+
   // STATUS CODES AND LOG EVENTS
 
   covergroup cg_status with function sample (int status);
@@ -147,6 +178,7 @@ module tb_cover
       bins axi_read = {ST_AXI_READ};
       bins axi_write = {ST_AXI_WRITE};
       bins stack_overflow = {ST_STACK_OVERFLOW};
+      bins bad_time = {ST_BAD_TIME};
     }
   endgroup
 
@@ -166,6 +198,7 @@ module tb_cover
       bins stack_overflow = {ST_STACK_OVERFLOW};
       bins bad_matrix = {ST_BAD_MATRIX};
       bins bad_resume = {ST_BAD_RESUME};
+      bins bad_time = {ST_BAD_TIME};
     }
   endgroup
 
@@ -197,6 +230,7 @@ module tb_cover
 
   cg_model model_cov = new();
   cg_wide wide_cov = new();
+  cg_motion motion_cov = new();
   cg_status status_cov = new();
   cg_log log_cov = new();
   cg_resume resume_cov = new();
@@ -206,7 +240,8 @@ module tb_cover
     for (int k = 0; k < EVENTS; k++)
       if (bits[k]) begin
         if (k < EV_WIDE_ENTERED_0) model_cov.sample(k);
-        else wide_cov.sample(k);
+        else if (k < EV_MOTION_ENTERED) wide_cov.sample(k);
+        else motion_cov.sample(k);
       end
   endfunction
 
@@ -251,6 +286,69 @@ module tb_cover
   end
 
   always @(posedge clk) if (rst_n && resp_final) status_cov.sample(int'(resp.status));
+
+  // MOTION RECORD READS
+  // Each miss register takes the kind of the lookup that allocated it. Its
+  // read at the port then shows which reads of one line are open together.
+
+  typedef enum logic [1:0] {
+    READ_UNKNOWN,
+    READ_LINE,
+    READ_HALF,
+    READ_MOTION
+  } read_kind_e;
+
+  localparam int REGS = 128;
+
+  read_kind_e reg_kind[REGS];
+  logic read_open[REGS];
+  logic [ADDR_W-8:0] read_line[REGS];
+
+  function automatic bit kinds_meet(read_kind_e a, read_kind_e b, read_kind_e other);
+    return a == READ_MOTION && b == other || b == READ_MOTION && a == other;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (read_open[m]) begin
+        read_open[m] = 1'b0;
+        reg_kind[m]  = READ_UNKNOWN;
+      end
+    end else begin
+      if (lookup_valid && lookup.kind == FETCH_INST && lookup.motion && lookup_hit)
+        motion_cov.sample(EV_MOTION_CACHED);
+      if (alloc_valid)
+        reg_kind[alloc_index] = lookup.kind != FETCH_INST ? READ_LINE :
+            lookup.motion ? READ_MOTION : READ_HALF;
+
+      if (axi_req.ar_valid && axi_rsp.ar_ready && axi_req.ar.id != AXI_ID_FILL) begin
+        int id;
+        id = int'(axi_req.ar.id[MSHR_W-1:0]);
+        if (reg_kind[id] == READ_MOTION && (axi_req.ar.len != 8'd3 || axi_req.ar.addr[6:0] != 0) ||
+            reg_kind[id] == READ_HALF && axi_req.ar.len != 8'd1)
+          $error("record read of kind %s at %h with length %0d", reg_kind[id].name(),
+                 axi_req.ar.addr, axi_req.ar.len + 1);
+        foreach (read_open[m]) begin
+          if (read_open[m] && read_line[m] == axi_req.ar.addr[ADDR_W-1:7]) begin
+            if (kinds_meet(reg_kind[m], reg_kind[id], READ_HALF))
+              motion_cov.sample(EV_MOTION_MEETS_HALF);
+            if (kinds_meet(reg_kind[m], reg_kind[id], READ_LINE))
+              motion_cov.sample(EV_MOTION_MEETS_LINE);
+          end
+        end
+        read_open[id] = 1'b1;
+        read_line[id] = axi_req.ar.addr[ADDR_W-1:7];
+      end
+
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.id != AXI_ID_FILL) begin
+        int id;
+        id = int'(axi_rsp.r.id[MSHR_W-1:0]);
+        if (axi_rsp.r.resp != AXI_RESP_OKAY && reg_kind[id] == READ_MOTION)
+          motion_cov.sample(EV_MOTION_READ_ERROR);
+        if (axi_rsp.r.last) read_open[id] = 1'b0;
+      end
+    end
+  end
 
   // CORNER CASES AT THE PORTS
 

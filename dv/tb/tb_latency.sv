@@ -5,7 +5,8 @@ module tb_latency
     parameter int REGS = 128,
     parameter int INSTANCE_LIMIT = 40,
     parameter int EXIT_LIMIT = 4,
-    parameter int BINS = 128
+    parameter int BINS = 128,
+    parameter int REPLAY_SPAN = 8  // cycles before a record's arrival that another replay can hold it
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -28,17 +29,30 @@ module tb_latency
     input logic                     decide_valid,
     input logic                     decide_push_en,
     input sched_push_t              decide_push,
-    input logic                     transform_valid
+    input logic                     transform_valid,
+    // scheduler
+    input logic                     starve_pick
 );
 
+  // An uncontended sample is one that no other express ray was ahead of and
+  // whose S1 cycle no other lookup took, except one starvation pick. For a
+  // BLAS entry, no other waiter may share its record read, and no other
+  // line may complete from REPLAY_SPAN cycles before its arrival to its
+  // decision, because replays of other lines hold the record's delivery.
   typedef enum int {
     INSTANCE = 0,
     EXIT = 1,
     AFTER_HIT = 2,  // instance entries split by how the record arrived
-    AFTER_BEAT = 3
+    AFTER_BEAT = 3,
+    STATIC = 4,  // uncontended entries split by record kind
+    MOTION = 5,
+    STARVED = 6,  // uncontended entries with a starvation pick in their wait
+    EXIT_CLEAR = 7,  // uncontended exits
+    ARRIVAL_STATIC = 8,  // record arrival to the entry decision
+    ARRIVAL_MOTION = 9
   } kind_e;
 
-  localparam int KINDS = 4;
+  localparam int KINDS = 10;
 
   typedef enum logic [2:0] {
     IDLE,
@@ -63,6 +77,18 @@ module tb_latency
   int entry_register[SLOTS];
   longint entry_start[SLOTS];
   bit entry_by_beat[SLOTS];
+  bit entry_motion[SLOTS];
+  int entry_read[SLOTS];  // miss register of the record, or -1
+  bit entry_shared[SLOTS];  // other waiters on the same record read
+
+  // wait from the express decision to the S1 lookup
+  bit decide_behind[SLOTS];  // another express ray was waiting
+  bit decide_starved[SLOTS];  // a starvation pick in the wait
+  int decide_others[SLOTS];  // lookups of other slots in the wait
+  bit decide_crowded[SLOTS];  // other replays near the record's arrival
+
+  longint line_done_at[$];  // recent last beats, oldest first
+  int line_done_read[$];
 
   bit exit_pending[SLOTS];
   longint exit_start[SLOTS];
@@ -93,12 +119,31 @@ module tb_latency
       INSTANCE: return "instance";
       EXIT: return "exit";
       AFTER_HIT: return "instance from S2 hit";
-      default: return "instance from R beat";
+      AFTER_BEAT: return "instance from R beat";
+      STATIC: return "static record uncontended";
+      MOTION: return "motion record uncontended";
+      STARVED: return "record uncontended with a starvation pick";
+      EXIT_CLEAR: return "exit uncontended";
+      ARRIVAL_STATIC: return "static record to entry decision";
+      default: return "motion record to entry decision";
     endcase
   endfunction
 
   function automatic int limit_of(kind_e kind);
-    return kind == EXIT ? EXIT_LIMIT : INSTANCE_LIMIT;
+    return kind inside {EXIT, EXIT_CLEAR} ? EXIT_LIMIT : INSTANCE_LIMIT;
+  endfunction
+
+  function automatic bit uncontended(int slot);
+    return !decide_behind[slot] && !decide_crowded[slot] &&
+        decide_others[slot] <= int'(decide_starved[slot]);
+  endfunction
+
+  function automatic bit crowded(int slot);
+    if (entry_shared[slot]) return 1;
+    foreach (line_done_at[i])
+    if (line_done_at[i] >= entry_start[slot] - REPLAY_SPAN && line_done_read[i] != entry_read[slot])
+      return 1;
+    return 0;
   endfunction
 
   function automatic void fault(string message);
@@ -109,7 +154,14 @@ module tb_latency
   function automatic void record(kind_e kind, int slot, longint start);
     longint  latency;
     sample_t sample;
-    if (kind == INSTANCE) tally(entry_by_beat[slot] ? AFTER_BEAT : AFTER_HIT, slot, start);
+    if (kind == INSTANCE) begin
+      tally(entry_by_beat[slot] ? AFTER_BEAT : AFTER_HIT, slot, start);
+      if (uncontended(slot)) begin
+        tally(entry_motion[slot] ? MOTION : STATIC, slot, start);
+        if (decide_starved[slot]) tally(STARVED, slot, start);
+      end
+    end
+    if (kind == EXIT && uncontended(slot)) tally(EXIT_CLEAR, slot, start);
     tally(kind, slot, start);
     latency = cycle - start;
     sample  = '{kind: kind, slot: slot, start: start, stop: cycle};
@@ -173,16 +225,37 @@ module tb_latency
       cycle++;
       if (transform_valid) transforms++;
 
+      // waits of express rays decided in earlier cycles, up to their lookup
+      foreach (entry_state[s]) begin
+        if ((entry_state[s] == ENTERED || exit_pending[s]) &&
+            !(lookup_valid && int'(lookup.slot) == s)) begin
+          if (starve_pick) decide_starved[s] = 1;
+          if (lookup_valid) decide_others[s]++;
+        end
+      end
+
       // last R beat of a miss register
       if (r_valid && r_last) begin
         int index;
+        int waiters;
         index = int'(r_id);
         line_done[index] = 1;
+        line_done_at.push_back(cycle);
+        line_done_read.push_back(index);
+        while (line_done_at[0] < cycle - 512) begin
+          void'(line_done_at.pop_front());
+          void'(line_done_read.pop_front());
+        end
+        waiters = 0;
+        foreach (entry_state[s])
+        waiters += int'(entry_state[s] == WAITING && entry_register[s] == index);
         foreach (entry_state[s]) begin
           if (entry_state[s] == WAITING && entry_register[s] == index) begin
             entry_state[s]   = ARRIVED;
             entry_start[s]   = cycle;
             entry_by_beat[s] = 1;
+            entry_read[s]    = index;
+            entry_shared[s]  = waiters > 1;
           end
         end
       end
@@ -201,6 +274,8 @@ module tb_latency
           entry_state[slot]   = ARRIVED;
           entry_start[slot]   = cycle;
           entry_by_beat[slot] = 0;
+          entry_read[slot]    = int'(append_index);
+          entry_shared[slot]  = 1;
         end else begin
           entry_state[slot] = WAITING;
           entry_register[slot] = int'(append_index);
@@ -212,10 +287,16 @@ module tb_latency
       if (decide_valid && decide_push_en && decide_push.express) begin
         int slot;
         slot = int'(decide_push.req.slot);
+        decide_behind[slot] = pending() > 0;
+        decide_starved[slot] = starve_pick;
+        decide_others[slot] = 0;
+        decide_crowded[slot] = decide_push.req.mode == MODE_BLAS && crowded(slot);
         if (decide_push.req.mode == MODE_BLAS) begin
           entries_decided++;
           if (entry_state[slot] != ARRIVED)
             fault($sformatf("BLAS entry of slot %0d with no record arrival seen", slot));
+          else
+            tally(entry_motion[slot] ? ARRIVAL_MOTION : ARRIVAL_STATIC, slot, entry_start[slot]);
           entry_state[slot] = ENTERED;
         end else begin
           exits_decided++;
@@ -251,10 +332,13 @@ module tb_latency
         end
         entry_state[slot] = IDLE;
         if (lookup.kind == FETCH_INST) begin
+          entry_motion[slot] = lookup.motion;
           if (lookup_hit) begin
             entry_state[slot]   = ARRIVED;
             entry_start[slot]   = cycle + 1;
             entry_by_beat[slot] = 0;
+            entry_read[slot]    = -1;
+            entry_shared[slot]  = 0;
           end else if (!lookup_to_s2) begin
             entry_state[slot] = MISSED;
           end
@@ -276,21 +360,44 @@ module tb_latency
     return text;
   endfunction
 
-  function automatic int report(bit enforce);
+  // The figures of the uncontended kinds, and their limits with targets set
+  function automatic string figure_label(kind_e kind);
+    case (kind)
+      STATIC: return "static";
+      MOTION: return "motion";
+      STARVED: return "starved";
+      EXIT_CLEAR: return "exit_uncontended";
+      default: return "";
+    endcase
+  endfunction
+
+  function automatic int report(bit enforce, bit targets = 0);
     int failures;
     failures = faults;
     for (int k = 0; k < KINDS; k++) begin
       kind_e kind;
+      bit needed;
       kind = kind_e'(k);
+      // Instance records are not cached, so a record hits only in a line
+      // that a scene also reaches as a node or triangle line.
+      needed = enforce && kind inside {INSTANCE, EXIT, AFTER_BEAT} ||
+          targets && figure_label(kind) != "";
       if (count[k] == 0) begin
         $display("LATENCY %s no samples (limit %0d)", kind_name(kind), limit_of(kind));
-        // Instance records are not cached, so a record hits only in a line
-        // that a scene also reaches as a node or triangle line.
-        if (enforce && kind != AFTER_HIT) begin
+        if (needed) begin
           $display("ERROR: latency monitor took no %s sample", kind_name(kind));
           failures++;
         end
         continue;
+      end
+      if (figure_label(kind) != "") begin
+        $display("FIGURE %s_latency_max %0d", figure_label(kind), maximum[k]);
+        if (targets && maximum[k] > longint'(limit_of(kind))) begin
+          $display("ERROR: %s latency %0d cycles, limit %0d (slot %0d from cycle %0d to %0d)",
+                   kind_name(kind), maximum[k], limit_of(kind), worst[k].slot, worst[k].start,
+                   worst[k].stop);
+          failures++;
+        end
       end
       $display(
           "LATENCY %s min %0d mean %0.2f max %0d samples %0d (limit %0d, worst slot %0d from %0d to %0d)",

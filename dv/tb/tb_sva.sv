@@ -157,8 +157,8 @@ module tb_sva
 
   a_intake_handle_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      resp_valid && resp.kind == RESP_FINAL && resp.status inside {[ST_BAD_ORIGIN:ST_MASK_ZERO]}
-      |-> resp.handle == '0)
+      resp_valid && resp.kind == RESP_FINAL &&
+      resp.status inside {[ST_BAD_ORIGIN:ST_MASK_ZERO], ST_BAD_TIME} |-> resp.handle == '0)
   else $error("ray retired at intake with a nonzero handle");
 
   // APB

@@ -58,6 +58,7 @@ module tb_top;
   import "DPI-C" function longint tb_optional_count(int code);
   import "DPI-C" function longint tb_visit_slack(int kind);
   import "DPI-C" function longint tb_reread_slack();
+  import "DPI-C" function longint tb_motion_rays(int kind);
 
   // REGISTER MAP
 
@@ -77,6 +78,7 @@ module tb_top;
   localparam logic [11:0] R_LOG_STATUS = 12'h080;
   localparam logic [11:0] R_LOG_HEAD0 = 12'h084;
   localparam logic [11:0] R_LOG_HEAD1 = 12'h088;
+  localparam logic [11:0] R_ERR_COUNT_TIME = 12'h090;
   localparam logic [11:0] R_PERF_CYCLES = 12'h0C0;
   localparam logic [11:0] R_PERF_ACCEPTED = 12'h0C4;
   localparam logic [11:0] R_PERF_RETIRED = 12'h0C8;
@@ -393,7 +395,7 @@ module tb_top;
       end else begin
         if (ar.id >= 128) fail($sformatf("node read with ID %h", ar.id));
         else if (node_busy[ar.id[6:0]]) fail($sformatf("node read ID %0d reused before RLAST", ar.id));
-        // An instance record is read as its own 64-byte half.
+        // A static record is read as its own 64-byte half, a motion record as its line.
         if (ar.len != 3 && ar.len != 1) fail($sformatf("node read with length %0d", ar.len + 1));
         if (ar.len == 3 && addr[6:0] != 0) fail($sformatf("node read at %h not line aligned", addr));
         if (ar.len == 1 && addr[5:0] != 0) fail($sformatf("record read at %h not aligned", addr));
@@ -691,18 +693,45 @@ module tb_top;
   );
 
   // COVER POINTS
+  // The record kind of a read is known only inside the fetch unit, so its
+  // lookups are probed by name, and a flat netlist leaves them at zero.
+
+  logic fetch_lookup_valid;
+  fetch_req_t fetch_lookup;
+  logic fetch_lookup_hit;
+  logic fetch_alloc_valid;
+  logic [MSHR_W-1:0] fetch_alloc_index;
+
+`ifndef XRT_GATE_NETLIST
+  assign fetch_lookup_valid = u_dut.u_fetch.s1_fire;
+  assign fetch_lookup = u_dut.u_fetch.s1;
+  assign fetch_lookup_hit = u_dut.u_fetch.s1_hit;
+  assign fetch_alloc_valid = u_dut.u_fetch.alloc_valid;
+  assign fetch_alloc_index = u_dut.u_fetch.free_index;
+`else
+  assign fetch_lookup_valid = 1'b0;
+  assign fetch_lookup = '0;
+  assign fetch_lookup_hit = 1'b0;
+  assign fetch_alloc_valid = 1'b0;
+  assign fetch_alloc_index = '0;
+`endif
 
   tb_cover u_cover (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .ray_valid (ray_valid),
-      .ray_ready (ray_ready),
-      .ray       (ray),
-      .resp_valid(resp_valid),
-      .resp_ready(resp_ready),
-      .resp      (resp),
-      .axi_req   (axi_req),
-      .axi_rsp   (axi_rsp)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ray_valid   (ray_valid),
+      .ray_ready   (ray_ready),
+      .ray         (ray),
+      .resp_valid  (resp_valid),
+      .resp_ready  (resp_ready),
+      .resp        (resp),
+      .axi_req     (axi_req),
+      .axi_rsp     (axi_rsp),
+      .lookup_valid(fetch_lookup_valid),
+      .lookup      (fetch_lookup),
+      .lookup_hit  (fetch_lookup_hit),
+      .alloc_valid (fetch_alloc_valid),
+      .alloc_index (fetch_alloc_index)
   );
 
   function automatic void tb_cover_read_error(bit fill, int beat);
@@ -737,7 +766,8 @@ module tb_top;
       .decide_valid   (u_dut.u_trav.rec_en),
       .decide_push_en (u_dut.u_trav.rec.push_en),
       .decide_push    (u_dut.u_trav.rec.push),
-      .transform_valid(u_dut.u_fetch.xform_valid)
+      .transform_valid(u_dut.u_fetch.xform_valid),
+      .starve_pick    (u_dut.u_sched.take_starve)
   );
 `endif
 
@@ -778,6 +808,7 @@ module tb_top;
     r.flags = 16'(tb_ray_word(index, 8));
     r.mask = 8'(tb_ray_word(index, 9));
     r.tlas_root = tb_ray_word(index, 10);
+    r.ray_time = tb_ray_word(index, 12);
     r.tag = 16'(tb_ray_word(index, 11));
     return r;
   endfunction
@@ -790,7 +821,7 @@ module tb_top;
     limit = tb_window_limit();
     spill = tb_spill_base();
     apb.push(OP_WAIT_IDLE, R_STATUS);
-    apb.push(OP_READ_CHECK, R_VERSION, 32'h0001_0001);
+    apb.push(OP_READ_CHECK, R_VERSION, 32'h0001_0002);
     apb.push(OP_READ_ERR, 12'h100);
     apb.push(OP_READ_CHECK, R_CTRL, 32'h1);
     apb.push(OP_READ_CHECK, R_WIN_BASE_LO, 32'h0);
@@ -815,9 +846,14 @@ module tb_top;
     apb.push(OP_FINAL, 12'h0, 32'd1);  // marks the end of the setup
   endfunction
 
+  // codes 2 to 15 in the ERR_COUNT array, BAD_TIME on its own
+  function automatic logic [11:0] err_count_address(int code);
+    return code == int'(ST_BAD_TIME) ? R_ERR_COUNT_TIME : R_ERR_COUNT + 12'(4 * code);
+  endfunction
+
   function automatic void final_checks();
     apb.push(OP_WAIT_IDLE, R_STATUS);
-    for (int c = 2; c < 16; c++) apb.push(OP_READ, R_ERR_COUNT + 12'(4 * c));
+    for (int c = 2; c <= int'(ST_BAD_TIME); c++) apb.push(OP_READ, err_count_address(c));
     apb.push(OP_READ_CHECK, R_ERR_COUNT, 32'h0);
     apb.push(OP_READ_CHECK, R_ERR_COUNT + 12'h4, 32'h0);
     apb.push(OP_LOG_STATUS, R_LOG_STATUS);
@@ -870,8 +906,8 @@ module tb_top;
         if (!apb.rdata[31]) fail("LOG_HEAD0 not valid while entries are counted");
       end
       OP_LOG_HEAD1: begin
-        u_cover.sample_log(int'(log_head0[27:24]));
-        void'(tb_log_entry(int'(log_head0[27:24]), int'(log_head0[23:16]), int'(log_head0[15:0]),
+        u_cover.sample_log(int'(log_head0[28:24]));
+        void'(tb_log_entry(int'(log_head0[28:24]), int'(log_head0[23:16]), int'(log_head0[15:0]),
                            apb.rdata));
         log_reads_left--;
       end
@@ -905,9 +941,9 @@ module tb_top;
 
   function automatic void compare_final();
     longint box, tri_lines, xform, accepted;
-    for (int c = 2; c < 16; c++) begin
+    for (int c = 2; c <= int'(ST_BAD_TIME); c++) begin
       longint got, want, extra;
-      got = longint'(final_values[$sformatf("%h", R_ERR_COUNT + 12'(4 * c))]);
+      got = longint'(final_values[$sformatf("%h", err_count_address(c))]);
       want = tb_expected_count(c);
       extra = tb_optional_count(c);
       if (got < want || got > want + extra)
@@ -981,6 +1017,11 @@ module tb_top;
     check_minimum("window_end", tb_window_outcome(0));
     check_minimum("window_after_spill", tb_window_after_spill());
     check_minimum("window_log", tb_window_outcome(1));
+    $display("motion records: %0d rays entered one, %0d met one bad by interpolation alone, %0d one bad by a non-finite M1",
+             tb_motion_rays(0), tb_motion_rays(1), tb_motion_rays(2));
+    check_minimum("motion_entered", tb_motion_rays(0));
+    check_minimum("motion_bad_interpolated", tb_motion_rays(1));
+    check_minimum("motion_bad_m1", tb_motion_rays(2));
     check_minimum("spill_writes", memory.spill_writes);
     check_minimum("fill_reads", memory.fill_reads);
     if (tb_reread_after_resume() < longint'(tb_cfg("expect_min_reread", 0)))
@@ -1186,7 +1227,8 @@ module tb_top;
 
     if (final_done) compare_final();
 `ifndef XRT_GATE_NETLIST
-    errors += u_latency.report(tb_cfg("latency_check", 0) != 0);
+    errors += u_latency.report(tb_cfg("latency_check", 0) != 0,
+                               tb_cfg("latency_targets", 0) != 0);
 `endif
     tb_summary();
     errors += tb_errors();

@@ -1,6 +1,7 @@
 #include "svdpi.h"
 #include "xrt_scene.h"
 
+#include <math.h>
 #include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -68,7 +69,12 @@ enum {
   COVER_WINDOW_NEAR_ERROR,
   /* 26 is sampled by the testbench itself */
   COVER_WIDE_ENTERED_0 = 27,  /* nine bits, a wide node entered 0 to 8 children */
-  COVER_WIDE_EVENT_0 = 36     /* XRT_WIDE_* events from here on */
+  COVER_WIDE_EVENT_0 = 36,    /* XRT_WIDE_* events, 15 bits */
+  COVER_MOTION_ENTERED = 51,
+  COVER_MOTION_BAD_INTERPOLATED,
+  COVER_MOTION_BAD_M1,
+  COVER_MOTION_TIME_NEG_ZERO,
+  COVER_MOTION_TIME_ONE
 };
 
 /* Stack errors delivered to a slot whose ray has not yet given its final response */
@@ -94,10 +100,10 @@ static uint64_t window_bytes;
 
 static event_t *events;
 static int num_events, cap_events;
-static long expected_count[16];
+static long expected_count[XRT_NUM_STATUS];
 static long expected_visits[3], expected_rereads, accepted_good, accepted_all, finals_since_reset;
 static long accepted_case_good;  /* good rays of the case file, for measurements */
-static long optional_count[16], visit_slack[3], reread_slack;
+static long optional_count[XRT_NUM_STATUS], visit_slack[3], reread_slack;
 static long long now;
 static long long final_cycle[256];
 static slot_errors_t slot_errors[256];
@@ -124,6 +130,12 @@ static struct {
 static int num_await;
 static long resumed_triangles, reread_after_resume;
 
+/* Codes that retire a ray at intake, without a slot */
+static int intake_code(int code)
+{
+  return (code >= XRT_BAD_ORIGIN && code <= XRT_MASK_ZERO) || code == XRT_BAD_TIME;
+}
+
 static void note(const char *format, ...) __attribute__((format(printf, 1, 2)));
 static void note(const char *format, ...)
 {
@@ -136,13 +148,112 @@ static void note(const char *format, ...)
   errors_reported++;
 }
 
+/* MOTION RECORDS */
+
+/* Outcomes of motion records met by one walk, judged from the record bytes
+   and confirmed by the model's events */
+#define MAX_MOTION_PENDING 16
+static struct {
+  uint32_t inst_id;
+  int bit;
+} motion_pending[MAX_MOTION_PENDING];
+static int num_motion_pending;
+static uint64_t motion_cover;
+
+static int all_finite(const float m[12])
+{
+  for (int i = 0; i < 12; i++)
+    if (!isfinite(m[i]))
+      return 0;
+  return 1;
+}
+
+/* Matrix check of Instance transform, step 2 */
+static int matrix_good(const float m[12])
+{
+  if (!all_finite(m))
+    return 0;
+  float c0 = (m[5] * m[10]) - (m[6] * m[9]);
+  float c1 = (m[4] * m[10]) - (m[6] * m[8]);
+  float c2 = (m[4] * m[9]) - (m[5] * m[8]);
+  float det = ((m[0] * c0) - (m[1] * c1)) + (m[2] * c2);
+  float a[12];
+  for (int i = 0; i < 12; i++)
+    a[i] = fabsf(m[i]);
+  float p0 = a[0] * ((a[5] * a[10]) + (a[6] * a[9]));
+  float p1 = a[1] * ((a[4] * a[10]) + (a[6] * a[8]));
+  float p2 = a[2] * ((a[4] * a[9]) + (a[5] * a[8]));
+  float p = (p0 + p1) + p2;
+  return isfinite(p) && p >= ldexpf(1.0f, -100) && fabsf(det) > ldexpf(1.0f, -20) * p;
+}
+
+static void note_motion(const xrt_walk_t *w, uint32_t line)
+{
+  uint32_t ref = w->next_ref;
+  if (ref >> 30 != XRT_REF_INST || !(ref & (1u << 29)) || (ref & 0x1FFFFFFFu) != line)
+    return;
+  if ((uint64_t)line * 128 + 128 > window_bytes)
+    return;
+  const uint8_t *record = scene.image + (uint64_t)line * 128;
+  if (!(record[52] & w->ray.mask))
+    return;
+
+  float time = w->ray.time;
+  if (xrt_bits(time) == 0x80000000u)
+    motion_cover |= 1ull << COVER_MOTION_TIME_NEG_ZERO;
+  if (xrt_bits(time) == 0x3F800000u)
+    motion_cover |= 1ull << COVER_MOTION_TIME_ONE;
+
+  float m0[12], m1[12], m[12];
+  memcpy(m0, record, sizeof m0);
+  memcpy(m1, record + 64, sizeof m1);
+  float w0 = 1.0f - time;
+  for (int i = 0; i < 12; i++)
+    m[i] = (w0 * m0[i]) + (time * m1[i]);
+
+  int bit = -1;
+  if (all_finite(m0) && !all_finite(m1))
+    bit = COVER_MOTION_BAD_M1;
+  else if (matrix_good(m0) && matrix_good(m1) && !matrix_good(m))
+    bit = COVER_MOTION_BAD_INTERPOLATED;
+  if (bit >= 0 && num_motion_pending < MAX_MOTION_PENDING) {
+    motion_pending[num_motion_pending].inst_id = 2 * line;
+    motion_pending[num_motion_pending].bit = bit;
+    num_motion_pending++;
+  }
+}
+
 static void on_visit(void *context, int kind, uint32_t line, int reread)
 {
-  (void)context;
-  (void)kind;
-  (void)reread;
+  const xrt_walk_t *w = context;
+  if (kind == XRT_VISIT_XFORM && !reread)
+    note_motion(w, line);
   if ((uint64_t)line * 128 < window_bytes)
     visited_lines[line] = 1;
+}
+
+/* Checked rays by motion outcome: entered, bad by interpolation, bad by M1 */
+static long motion_rays[3];
+
+static void count_motion(uint64_t cover)
+{
+  for (int k = 0; k < 3; k++)
+    if (cover & (1ull << (COVER_MOTION_ENTERED + k)))
+      motion_rays[k]++;
+}
+
+long long tb_motion_rays(int kind) { return kind >= 0 && kind < 3 ? motion_rays[kind] : 0; }
+
+static uint64_t motion_outcomes(const xrt_walk_t *w)
+{
+  uint64_t cover = motion_cover;
+  if (w->motion_entered)
+    cover |= 1ull << COVER_MOTION_ENTERED;
+  for (int k = 0; k < num_motion_pending; k++)
+    for (int i = 0; i < w->num_events; i++)
+      if (w->events[i].code == XRT_BAD_MATRIX && w->events[i].info == motion_pending[k].inst_id)
+        cover |= 1ull << motion_pending[k].bit;
+  return cover;
 }
 
 static const xrt_ray_t *ray_of(int index)
@@ -228,6 +339,7 @@ unsigned int tb_ray_word(int index, int field)
   case 8: return ray->flags;
   case 9: return ray->mask;
   case 10: return ray->tlas_root;
+  case 12: return xrt_bits(ray->time);
   default: return ray->tag;
   }
 }
@@ -304,7 +416,9 @@ static void walk_expect(expect_t *e, const xrt_ray_t *ray, uint32_t spill_outsid
   xrt_env_t slot_env = env;
   slot_env.spill_outside = spill_outside;
   walk.on_visit = on_visit;
-  walk.visit_context = NULL;
+  walk.visit_context = &walk;
+  num_motion_pending = 0;
+  motion_cover = 0;
   e->num_cands = xrt_walk_ray(&walk, &slot_env, ray, seed, e->cands, MAX_CANDS, &e->final);
   if (e->num_cands > MAX_CANDS) {
     note("ray tag %d has more candidates than the testbench keeps", ray->tag);
@@ -315,7 +429,7 @@ static void walk_expect(expect_t *e, const xrt_ray_t *ray, uint32_t spill_outsid
   for (int k = 0; k < 3; k++)
     e->visits[k] = walk.visit_count[k];
   e->rereads = walk.rereads;
-  e->cover = walk_cover(&walk, &e->final);
+  e->cover = walk_cover(&walk, &e->final) | motion_outcomes(&walk);
   e->num_events = walk.num_events;
   memcpy(e->events, walk.events, walk.num_events * sizeof walk.events[0]);
   e->fault = walk.fault;
@@ -610,7 +724,7 @@ int tb_check_resp(int kind, int tag, int slot, int seq, int status, int hit, uns
     if (await_list[i].tag == tag)
       await_list[i--] = await_list[--num_await];
   last_window_end = 0;
-  int intake_retired = e->final.status >= XRT_BAD_ORIGIN && e->final.status <= XRT_MASK_ZERO;
+  int intake_retired = intake_code(e->final.status);
   if (!e->slot_known && !intake_retired)
     resolve_slot(e, tag, slot & 0xFF);
   if (kind) {
@@ -641,7 +755,7 @@ int tb_check_resp(int kind, int tag, int slot, int seq, int status, int hit, uns
   }
 
   const xrt_resp_t *want = &e->final;
-  int intake = want->status >= XRT_BAD_ORIGIN && want->status <= XRT_MASK_ZERO;
+  int intake = intake_code(want->status);
   if (!intake) {
     final_cycle[slot & 0xFF] = now;
     if (resolve_stack_errors(e, tag, slot & 0xFF, status)) {
@@ -661,10 +775,12 @@ int tb_check_resp(int kind, int tag, int slot, int seq, int status, int hit, uns
       e->state = 2;
       finals_since_reset++;
       cover_pending |= e->cover;
+      count_motion(e->cover);
       return 1;
     }
   }
   cover_pending |= e->cover;
+  count_motion(e->cover);
   if (e->fault == XRT_FAULT_ENDED && status == XRT_WINDOW) {
     last_window_end = 1;
     window_outcome[0]++;
@@ -695,7 +811,7 @@ int tb_check_resp(int kind, int tag, int slot, int seq, int status, int hit, uns
     note("tag %d: hit %d, expected %d", tag, hit, want->hit);
   compare_fields(tag, "final", &want->fields, t, u, v, prim_id, prim_kind, front, inst_valid,
                  inst_id, user_id);
-  if (want->status >= XRT_BAD_ORIGIN && want->status <= XRT_MASK_ZERO && (slot || seq))
+  if (intake && (slot || seq))
     note("tag %d retired at intake with handle %d/%d", tag, slot, seq);
   if (e->slot >= 0 && slot != e->slot)
     note("tag %d final from slot %d, candidates from slot %d", tag, slot, e->slot);
@@ -818,7 +934,7 @@ int tb_log_entry(int code, int slot, int tag, unsigned int info)
     event_t *e = &events[i];
     if (e->optional == pass && e->code == code && e->info == info &&
         (e->tag < 0 || e->tag == tag)) {
-      if (code >= XRT_BAD_ORIGIN && code <= XRT_MASK_ZERO && slot != 0)
+      if (intake_code(code) && slot != 0)
         note("log entry %s tag %d with slot %d", xrt_status_name(code), tag, slot);
       *e = events[--num_events];
       return 0;
@@ -854,8 +970,9 @@ int tb_events_left(void)
   return left;
 }
 int tb_optional_left(void) { return num_events - tb_events_left(); }
-long long tb_expected_count(int code) { return expected_count[code & 15]; }
-long long tb_optional_count(int code) { return optional_count[code & 15]; }
+static int known_code(int code) { return code >= 0 && code < XRT_NUM_STATUS; }
+long long tb_expected_count(int code) { return known_code(code) ? expected_count[code] : 0; }
+long long tb_optional_count(int code) { return known_code(code) ? optional_count[code] : 0; }
 long long tb_expected_visits(int kind) { return expected_visits[kind]; }
 long long tb_visit_slack(int kind) { return visit_slack[kind]; }
 long long tb_expected_rereads(void) { return expected_rereads; }
@@ -876,7 +993,7 @@ void tb_list_events(int limit)
 
 void tb_summary(void)
 {
-  long status[16] = {0}, done = 0, abandoned = 0, unsent = 0;
+  long status[XRT_NUM_STATUS] = {0}, done = 0, abandoned = 0, unsent = 0;
   for (int i = 0; i < num_rays + num_special; i++) {
     if (expect[i].state == 2) {
       done++;
@@ -888,7 +1005,7 @@ void tb_summary(void)
     }
   }
   printf("rays done %ld, abandoned by reset %ld, never sent %ld:", done, abandoned, unsent);
-  for (int code = 0; code < 16; code++)
+  for (int code = 0; code < XRT_NUM_STATUS; code++)
     if (status[code])
       printf(" %s=%ld", xrt_status_name(code), status[code]);
   printf("\n");
