@@ -300,3 +300,66 @@ runs that cover them.
        than 64 GB and triangle leaves already reach only 32 GB.
      - the documented encoding (interface specification, section Format
        change from release 1.0); no test
+
+Motion-blurred instances
+------------------------
+
+The plan of motion-blurred instances was reviewed the same way before its
+RTL, by a reader who had no part in it. Three faults were found. The first
+two changed the plan and the third needs no change, and each has its run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The object-from-world matrix is interpolated, so an object point
+       moves through world space as M(t)^-1 applied to it, not as a blend
+       of its two end positions. With M0 = I and M1 a turn of 90 degrees
+       about z, object point (1, 0, 0) is at world (1, 0, 0) and
+       (0, -1, 0) at the ends, so a box built from the end poses has x in
+       [0, 1], but at time 0.25 the point is at world (1.2, -0.4, 0). A
+       ray at time 0.25 aimed there is rejected by the TLAS box while the
+       brute-force check hits it. Near the singular time of the mirror pair
+       diag(1, 1, 1) to diag(-1, 1, 1) the instance reaches about 3.4e7.
+     - high
+     - The interface specification states the bounding rule of a well
+       formed scene (section Well-formed scenes): the parent box contains
+       M(t)^-1 of the BLAS root box for every time in [0, 1] and is
+       unbounded where M(t) is singular. The scene generator bounds each
+       motion instance in float64 over subintervals, rounded outward.
+     - ``make ref-test``: the hand-built turn and mirror scenes of the model
+       self-test (walk and brute force agree at time 0.25 outside the
+       end-pose box, and an end-pose box makes the check fail), and the
+       brute-force check of every motion case. ``make test``: cases
+       ``motion_turn``, ``motion_mirror`` and ``motion_mirror_half``,
+       bit-exact against the model.
+   * - The 36 cycles from an instance record to the first BLAS lookup are a
+       single-ray figure. A starvation pick in the express ray's cycle adds
+       one, and the interpolation adds about six, so 42 to 43 against the
+       target of 40.
+     - medium
+     - The target holds in the worst uncontended case, starvation pick
+       included, for both record kinds. The transform wins back four
+       cycles: a two-stage FP32 add in the interpolation, the reciprocal of
+       the major axis picked in front of the shear multiplier, and a result
+       that leaves the transform from logic one cycle ahead of the object
+       record write.
+     - ``make test``: cases ``latency`` and ``motion_latency`` (static and
+       motion records, and samples with a starvation pick in the express
+       ray's cycle); ``make synth`` for the timing of the cut stages.
+   * - The fill buffer's column RAMs have one port. Beat 3 of register 9
+       arrives while the replay of register 40 reads its row, and both want
+       the same column.
+     - low
+     - None. The fetch unit gives the beat the column and reads the row
+       column by column in cycles without a beat for that column, so no
+       beat is lost. The replay can lose a cycle under load, which the
+       loaded latency figures include.
+     - fetch unit test ``motion_collision`` (the beat is kept and the
+       replay is at most one cycle late, and the collision is checked to
+       happen); case ``motion_latency``, whose four-beat records make the
+       collision likelier.

@@ -97,6 +97,7 @@ test-top: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_ref_test
 bench: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_cache_sim
 	$(TB_BUILD)/xrt_cache_sim --inst=none --inst-half --mshr=128 --loop=100 $(TB_CASES_DIR)/bench.cfg
 	$(TB_BUILD)/xrt_cache_sim --inst=none --inst-half --mshr=128 --loop=100 $(TB_CASES_DIR)/bench_wide.cfg
+	$(TB_BUILD)/xrt_cache_sim --inst=none --inst-half --strict-merge --mshr=128 --loop=100 $(TB_CASES_DIR)/bench_motion.cfg
 	sh dv/tb/run_top.sh $(TB_BUILD) $(TB_KNOWN) $(TB_BENCH)
 	grep '^READS' $(TB_BUILD)/bench.log
 	grep '^READS' $(TB_BUILD)/bench_wide.log
