@@ -256,6 +256,10 @@ module tb_trav;
     return {2'd3, 30'(offset)};
   endfunction
 
+  function automatic child_ref_t motion_ref(int line);
+    return {2'd3, 1'b1, 29'(line)};
+  endfunction
+
   function automatic sched_push_t fetch(int slot, fetch_kind_e kind, int line, mode_e mode,
                                         logic half = 1'b0, logic [1:0] mask = 2'b00,
                                         logic express = 1'b0, logic first = 1'b0,
@@ -921,7 +925,13 @@ module tb_trav;
     expect_op(pop_op(S, 1));
     expect_push(fetch(S, FETCH_NODE, 'h950, MODE_TLAS));
 
-    send_box(S, 1, inst_ref('h44));
+    // a motion record names its whole line
+    send_box(S, 2, motion_ref('h1234), inst_ref('h44));
+    expect_op(push_op(S, 0, 1, inst_ref('h44)));
+    expect_push(fetch(S, FETCH_INST, 'h1234, MODE_TLAS, .motion(1'b1)));
+
+    send_xform(S, XF_MASKED, node_ref('hB00), 'h2468, USER);
+    expect_op(pop_op(S, 1));
     expect_push(fetch(S, FETCH_INST, 'h22, MODE_TLAS));
 
     send_xform(S, XF_BAD, node_ref('hC00), 'h44, USER);

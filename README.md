@@ -4,8 +4,9 @@ Exuma-RTU is a two-level ray-tracing traversal unit for one shader cluster. It
 keeps 256 rays in flight over four-wide FP32 BVH nodes and quantized
 eight-wide nodes, mixed freely in one hierarchy, tests one node and two
 triangles a cycle, and moves rays into instance space with a 3x4 transform
-while the world ray stays stored for an exact restore. One clock, 384 MHz on
-ASAP7. The RTL is SystemVerilog in `rtl/`.
+while the world ray stays stored for an exact restore. An instance can move
+during the frame, and its matrix is then interpolated at each ray's own
+time. One clock, 384 MHz on ASAP7. The RTL is SystemVerilog in `rtl/`.
 
 Test command: `make ci`
 
@@ -34,14 +35,17 @@ Test command: `make ci`
   directions, bad intervals, contradictory flags and zero masks, and retires
   bad rays at once with their status. It computes the reciprocal direction
   correctly rounded and the shear constants of the watertight triangle test.
+  Every ray carries a time in [0, 1], and intake keeps it with its
+  complement 1 - time for the interpolation.
 - The scheduler picks one ready ray a cycle. BLAS entries and exits wait in
   an express order ahead of the age classes and are picked in the order they
   were made ready, with a starvation turn every 16th pick for the rest.
 - The node cache holds 32 KB in four ways of 128-byte lines, with 128 miss
   registers that merge same-line misses, out-of-order AXI IDs, replay of
   filled lines to every waiter, and a window check before any request.
-  Instance records are read as their own 64-byte half and served from the
-  replay line buffer without taking a cache line.
+  Instance records are read as their own 64-byte half, and motion records
+  as their whole line, and both are served from the replay line buffer
+  without taking a cache line.
 - The box pipeline tests one node a cycle in eight lanes, the four children
   of an FP32 node or the eight of a wide node, in an extended format that
   neither overflows nor underflows. A wide node's 8-bit planes are
@@ -54,8 +58,13 @@ Test command: `make ci`
 - The triangle pipeline runs two watertight testers a cycle, recomputes any
   edge function that comes out exactly zero, and handles culling, opacity
   flags and in-order resolution of a line's two triangles.
-- The instance transform applies the mask test, rejects singular or NaN
-  matrices, and computes the object ray and its constants.
+- The instance transform applies the mask test, interpolates the two
+  matrices of a motion record at the ray's time, rejects singular or NaN
+  matrices, and computes the object ray and its constants. Static and
+  motion instances take the same fixed latency and mix freely in one TLAS.
+- A motion record (128 bytes, one line) holds a static record with its
+  matrix for time 0 and a second matrix for time 1. Bit 29 of an instance
+  reference selects the record kind.
 - Traversal control commits hits, hands non-opaque and procedural candidates
   to the shader, and ends rays on visit limit, window, nested instance, AXI
   error and stack overflow without affecting other rays.
@@ -71,10 +80,41 @@ The interface is specified in `doc/interface.rst`. The design review table is
 in `doc/test_plan.rst`, and the proofs in `doc/proofs.rst`. Tool versions and
 which tool runs each step are in `tools/README.rst`.
 
+## Release 1.2
+
+This is release 1.2, and the VERSION register reads 0x00010002. It adds
+motion-blurred instances to release 1.1. Every ray request carries a time
+in [0, 1], and intake retires a ray whose time is NaN or outside that
+range with the new status BAD_TIME (16). Status codes are 5 bits wide in
+the response and in the error log entry (LOG_HEAD0 bits 28:24), and the
+count of BAD_TIME events is read at ERR_COUNT_TIME (0x090).
+
+An instance reference with bit 29 set names a 128-byte motion record,
+which holds a static record with its matrix as M0 and a second matrix M1
+for time 1. The transform interpolates every element as
+(w0 x m0) + (time x m1) in FP32, with w0 = 1 - time computed once at
+intake, and then checks and applies the interpolated matrix as before.
+Static and motion instances mix freely in one TLAS, and nothing below the
+transform changed. A motion record is read as its whole line, never
+installed in the cache, and served to its waiters from the line buffer,
+like a record half.
+
+Bit 29 of a type 3 reference was part of the record offset in release
+1.1, so a release 1.1 hierarchy must keep its instance records below 32 GB
+from the window base, or they are read as motion records (interface
+specification, section Format change from release 1.1). The specification
+also states the bounding rule that a well-formed scene keeps for a motion
+instance (section Well-formed scenes).
+
+Lint, test, elab, coverage, formal, mutants, synth, the layouts of the
+changed units and the gate-level runs pass on release 1.2, with the figures
+in Measured results. None of the known issues is a wrong result, a lost
+response or a hang.
+
 ## Release 1.1
 
-This is release 1.1, and the VERSION register reads 0x00010001. It adds
-quantized eight-wide nodes to release 1.0. A type 0 reference now carries
+Release 1.1 (VERSION 0x00010001) added quantized eight-wide nodes to
+release 1.0. A type 0 reference now carries
 the node format in bit 29 and the node's line in bits 28:0, so a release 1.0
 hierarchy must keep its FP32 nodes below 64 GB from the window base, or they
 are read as wide nodes (interface specification, section Format change from
@@ -147,36 +187,37 @@ with one top-level case. The full list is in `dv/tests/known_issues.txt`.
 
 ## Measured results
 
-Every figure below names the make target that produced it. The release 1.1
-column comes from the release 1.1 RTL, and the release 1.0 column keeps the
+Every figure below names the make target that produced it. The release 1.2
+column comes from the release 1.2 RTL, and the release 1.1 column keeps the
 figures as they were measured on that release. Targets are the customer's
-requirements. The `test` figures come from its full run on a plain build.
-The instrumented build of `coverage` starts from other random register
-values, so its cycle counts differ slightly.
+requirements. The `test` figures come from a full run of the top-level
+cases on a plain build. The instrumented build of `coverage` starts from
+other random register values, so its cycle counts differ slightly.
 
-| measurement | release 1.1 | release 1.0 | target | make target |
+| measurement | release 1.2 | release 1.1 | target | make target |
 | --- | --- | --- | --- | --- |
-| node visits per cycle, 4,096 random rays, 1,024 instances, FP32 nodes | 0.855 | 0.826 | at least 0.8, met | `test` (case `bench`) |
-| rays per 1,000 cycles, the same scene and rays in wide nodes, against FP32 nodes | 22.47 against 18.03 (node visits a ray 25.73 against 35.90, bytes read a ray 742 against 1,395) | none | at least the FP32 build's, met | `test` (cases `bench_wide`, `bench`) |
-| good-ray throughput with 10% malformed rays | 17.95 against 18.03 good rays per 1,000 cycles (ratio 0.996) | 18.04 against 17.42 (ratio 1.036) | loss at most 10%, met | `test` (case `bench_malformed`) |
-| node visits per cycle, single BLAS (information) | not run | 0.462 | none | `bench` |
-| instance record to first BLAS lookup, no load | at most 36 cycles | at most 35 | at most 40, met | `test` (case `latency`) |
-| BLAS exit to next TLAS lookup, no load | 3 cycles | 3 | at most 4, met | `test` (case `latency`) |
-| the same two under the benchmark's load | entry: median 41, 99th percentile 63, maximum 146; exit: median 5, 99th percentile 8, maximum 20 | entry maximum 198, exit maximum 30 | reported, see known issues | `test` (case `bench`) |
-| top-level cases, bit-exact against the reference model | 61 of 61 | 33 of 33 | all | `test` |
+| node visits per cycle, 4,096 random rays, 1,024 instances, FP32 nodes | 0.820 (0.830 in the instrumented run); the run ends with a drain of its last rays, see other:bench-tail | 0.855 | at least 0.8, met | `test` (case `bench`) |
+| rays per 1,000 cycles, the same scene and rays in wide nodes, against FP32 nodes | 22.44 against 17.30 (node visits a ray 25.73 against 35.90, bytes read a ray 743 against 1,400) | 22.47 against 18.03 | at least the FP32 build's, met | `test` (cases `bench_wide`, `bench`) |
+| good-ray throughput with 10% malformed rays, bad times among them | 18.04 against 17.30 good rays per 1,000 cycles (ratio 1.043) | 17.95 against 18.03 (ratio 0.996) | loss at most 10%, met | `test` (case `bench_malformed`) |
+| rays per 1,000 cycles, the same scene and rays with every instance in motion, against static | 13.22 against 17.30 (bytes read a ray 2,209 against 1,400) | none | none, reported | `test` (cases `bench_motion`, `bench`) |
+| node visits per cycle, single BLAS (information) | not run | not run | none | `bench` |
+| instance record to first BLAS lookup, no load | at most 38 cycles; uncontended maxima of 40 for static records, 38 for motion records and 40 with a starvation pick in the express ray's wait | at most 36 | at most 40, met | `test` (cases `latency`, `motion_latency`) |
+| BLAS exit to next TLAS lookup, no load | 3 cycles; uncontended maximum 4 | 3 | at most 4, met | `test` (cases `latency`, `motion_latency`) |
+| the same two under the benchmark's load | entry: median 43, 99th percentile 65, maximum 211; exit: median 5, 99th percentile 9, maximum 33 | entry maximum 146, exit maximum 20 | reported, see known issues | `test` (case `bench`) |
+| top-level cases, bit-exact against the reference model | 75 of 75 | 61 of 61 | all | `test` |
 | unit and top-level test targets | 14 of 14 | 14 of 14 | all | `test` |
 | lint of the shipped file list, Verilator -Wall and slang | clean | clean | clean | `lint` |
 | latches, combinational loops, undriven or multiply driven nets | none | none | none | `elab` |
-| line and branch coverage of `rtl/` | 97.4% of line points (742 of 762), 99.3% of branch points (959 of 966) | 97.2%, 99.3% | 90% each, met | `coverage` |
-| cover points of the test plan | 80 of 81, the other (`c_fill_dead_block`) a known issue with the reason it cannot be reached | 54 of 54 | all | `coverage` |
-| proofs at small sizes | 34 of 34 tasks pass: unbounded proofs of the return unit and scheduler (2 slots), the miss registers (2 and 4 registers) and the fetch unit (4 slots, 2 and 4 registers), bounded stack proofs of 14 to 21 cycles (2 slots, ring of 16, pushes of up to seven, a free window), and their cover tasks | 27 of 27 | all | `formal` |
-| mutants (deliberate one-line faults, each against its test) | 40 rows: 39 killed, 1 waived (m42, a default that every reader overwrites) | 30 killed | at most 2 waived | `mutants` |
-| Murphi protocol models | 8 of 8 pass (the longest 184 s) | 7 of 7 | all | `model` |
-| timing at the ASAP7 slow corner, whole top flattened | met with 66 ps to spare by the layout estimate; 864,898 cells; netlist before repair -304.9 ps on the box's slab subtract and -298.1 ps on the stack's event stage | met with 33 ps; 725,568 cells; -765.1 ps on the stack's event stage | 2.604 ns | `synth` |
-| unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no router violation and no slew, capacitance or fanout violation, meet setup and hold at both corners with port budgets that add up across units, and are proved equal (worst WC setup +61.6 ps on xrt_fetch, worst hold +5.1 ps at BC on xrt_tri) | 12 of 12 (+79.7 ps, +6.3 ps) | every unit | `pnr` |
-| synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (23,089 cycles, 470 s on a loaded machine) | passes (23,133 cycles) | pass | `gate-test` |
+| line and branch coverage of `rtl/` | 97.3% of line points (759 of 780), 99.2% of branch points (976 of 984) | 97.4%, 99.3% | 90% each, met | `coverage` |
+| cover points of the test plan | 91 of 92, the other (`c_fill_dead_block`) a known issue with the reason it cannot be reached | 80 of 81 | all | `coverage` |
+| proofs at small sizes | 34 of 34 tasks pass, the fetch and miss-register proofs with the motion record as a third read shape | 34 of 34 | all | `formal` |
+| mutants (deliberate one-line faults, each against its test) | 49 rows: 48 killed, 1 waived (m42, a default that every reader overwrites); m48 survived a first run and is killed since the traversal unit test took motion references | 40 rows: 39 killed, 1 waived | at most 2 waived | `mutants` |
+| Murphi protocol models | 11 of 11 pass (the longest 153 s), three of them with the motion record | 8 of 8 | all | `model` |
+| timing at the ASAP7 slow corner, whole top flattened | met with 22 ps to spare by the layout estimate; 939,581 cells; netlist before repair -785.6 ps on the stack's event stage | met with 66 ps; 864,898 cells; -304.9 ps on the box, -298.1 ps on the stack | 2.604 ns | `synth` |
+| unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no router violation and no slew, capacitance or fanout violation, meet setup and hold at both corners and are proved equal; nine laid out again on release 1.2 (worst WC setup +96.4 ps on xrt_fetch, worst BC hold +5.2 ps on xrt_xform) | 12 of 12 (+61.6 ps, +5.1 ps) | every unit | `pnr` |
+| synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (23,092 cycles, 186 s) | passes (23,089 cycles) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known, VERSION read | passes (37 cycles) | passes | pass | `gate-reset` |
-| `make ci` on a clean clone with `.ci/run`, 8 cores | 5 of 5 checks in 22 minutes (1,284 s; coverage 1,165 s, formal 875 s, mutants 1,269 s), beside other jobs | 15 minutes (865 s) | about 30 minutes, met | `ci` |
+| `make ci` on a clean clone with `.ci/run`, 8 cores | 5 of 5 checks in 42 minutes (2,544 s) with make ci on a clean clone beside other jobs, mutants then 47 killed with m48 surviving | 22 minutes (1,284 s) | about 30 minutes | `ci` |
 
 ### Throughput and the node cache
 
@@ -234,14 +275,17 @@ keeps the benchmark's instances, BLASes and rays and builds the TLAS and
 every BLAS of wide nodes. Its TLAS is folded from a binary build into 147
 wide nodes, against 341 FP32 nodes. Folded from the four-wide build (run by
 hand) it has 273 wide nodes and gives 21.5 rays per 1,000 cycles in the
-model. The last two rows are the RTL's, from `make test`.
+model. The RTL rows are from `make test`, and their line reads from
+`make bench`, which was not run on release 1.2.
 
 | build | node visits a ray | visits a ray | line reads a ray | bytes read a ray | hit rate | visits per cycle | rays per 1,000 cycles |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | FP32 nodes (`bench`), cache model | 35.9 | 47.4 | 14.0 | 1,414 | 70.41% | 0.855 | 18.0 |
 | wide nodes (`bench_wide`), cache model | 25.7 | 38.2 | 8.9 | 738 | 76.69% | 0.903 | 23.6 |
-| FP32 nodes (`bench`), RTL | 35.90 | 47.44 | 13.9 | 1,395 | model only | 0.855 | 18.03 |
-| wide nodes (`bench_wide`), RTL | 25.73 | 38.25 | 9.0 | 742 | model only | 0.859 | 22.47 |
+| FP32 nodes (`bench`), RTL release 1.1 | 35.90 | 47.44 | 13.9 | 1,395 | model only | 0.855 | 18.03 |
+| wide nodes (`bench_wide`), RTL release 1.1 | 25.73 | 38.25 | 9.0 | 742 | model only | 0.859 | 22.47 |
+| FP32 nodes (`bench`), RTL release 1.2 | 35.90 | 47.44 | not run | 1,400 | model only | 0.820 | 17.30 |
+| wide nodes (`bench_wide`), RTL release 1.2 | 25.73 | 38.25 | not run | 743 | model only | 0.858 | 22.44 |
 
 In the cache model the wide build reads 4,654 TLAS node lines instead of 19,028, and the
 half-line record reads become the largest part of its traffic. A wide visit
@@ -251,6 +295,30 @@ benchmark. Both builds run with the same 100-cycle loop. With four more
 cycles for the deeper wide box pipe (`--loop=104`, run by hand) the wide
 build still gives 23.6 rays per 1,000 cycles.
 
+The motion build of the benchmark (`bench_motion`) keeps the benchmark's
+instances, BLASes, rays and poses. Every instance is a motion record whose
+M0 is the benchmark pose and whose M1 turns it by up to 60 degrees, scales
+each axis by 0.7 to 1.4 and moves it by up to 0.6, and every ray has a
+uniform random time. No instance is singular at any time. We ran the cache
+model on its traces before the RTL of the motion record, with motion
+records read as whole lines and merged only with lookups of the same read,
+once not installed (the built policy) and once installed as most recent
+(`--motion-install`, run by hand). Installing them evicts node lines that
+are hit again, so motion records are not installed. The last row is the
+RTL's, from `make test`.
+
+| build | node visits a ray | visits a ray | line reads a ray | bytes read a ray | hit rate | visits per cycle | rays per 1,000 cycles |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| motion records not installed, cache model (built) | 40.8 | 54.9 | 17.1 | 2,190 | 68.85% | 0.719 | 13.1 |
+| motion records installed, cache model | 40.8 | 54.9 | 19.4 | 2,482 | 64.70% | 0.636 | 11.6 |
+| motion records not installed, RTL | 40.84 | 54.91 | not run | 2,209 | model only | 0.726 | 13.22 |
+
+The motion build reads 128 bytes for each record where the static build
+reads 64, and its TLAS boxes hold every pose between the two ends, so a ray
+makes more visits. It gives 13.22 rays per 1,000 cycles against 17.30 for
+the static build. No target applies to it, and the 0.8 visits per cycle
+target stays on the static benchmark.
+
 The loaded latency maxima in Measured results come from express rays that
 wait behind other express rays, starvation turns and replay deliveries. The
 scheduler picks express rays in the order they were made ready, and the
@@ -259,7 +327,7 @@ meet).
 
 ### Layout
 
-The whole top has about 865,000 cells and 108 RAM macros, far past what one
+The whole top has about 940,000 cells and 110 RAM macros, far past what one
 layout run takes, so we lay it out unit by unit at full size from one
 configuration and one SDC in `syn/`. Reduced sizes would not help, because
 the box, triangle and transform pipes do not shrink with the configuration.
@@ -293,22 +361,25 @@ kind. The known issues list the figures.
 | unit | WC setup / hold (ps) | BC setup / hold (ps) | cells | hold buffers | macros | area, standard cells / core (um2) | router violations | netlist equal to RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | xrt_mem_port | 301.3 / 18.7 | 404.2 / 11.8 | 4,738 | 1,005 | 0 | 566 / 1,779 | 0 | yes |
-| xrt_ctrl | 208.1 / 31.0 | 310.5 / 16.2 | 15,093 | 0 | 0 | 2,180 / 4,046 | 0 | yes |
-| xrt_sched | 358.7 / 36.4 | 692.9 / 15.7 | 27,921 | 203 | 2 | 3,535 + 562 macros / 7,728 | 0 | yes |
-| xrt_return | 240.6 / 36.1 | 324.9 / 9.2 | 25,729 | 1,916 | 8 | 3,605 / 10,649 | 0 | yes |
-| xrt_trav | 181.5 / 15.4 | 322.9 / 8.2 | 40,763 | 5,550 | 26 | 5,502 + 6,742 macros / 31,200 | 0 | yes |
-| xrt_intake | 206.2 / 30.8 | 318.2 / 8.6 | 47,220 | 5,628 | 0 | 6,637 / 11,810 | 0 | yes |
-| xrt_raystore | 249.5 / 14.7 | 326.7 / 8.3 | 14,972 | 6,835 | 40 | 1,717 / 46,225 | 0 | yes |
+| xrt_ctrl | 206.1 / 21.6 | 311.2 / 14.8 | 15,509 | 0 | 0 | 2,218 / 4,112 | 0 | yes |
+| xrt_sched | 406.8 / 43.7 | 712.8 / 14.1 | 27,978 | 211 | 2 | 3,544 + 562 macros / 7,762 | 0 | yes |
+| xrt_return | 241.2 / 34.5 | 329.2 / 7.3 | 25,789 | 1,987 | 8 | 3,616 + 2,247 macros / 10,655 | 0 | yes |
+| xrt_trav | 179.7 / 20.6 | 316.4 / 8.7 | 39,934 | 4,854 | 26 | 5,463 + 6,742 macros / 31,200 | 0 | yes |
+| xrt_intake | 203.7 / 21.6 | 316.3 / 9.1 | 49,799 | 6,099 | 0 | 6,987 / 12,410 | 0 | yes |
+| xrt_raystore | 258.2 / 38.7 | 331.4 / 7.2 | 11,448 | 3,129 | 42 | 1,446 + 11,798 macros / 48,589 | 0 | yes |
 | xrt_box | 307.2 / 29.2 | 888.1 / 8.6 | 228,698 | 7,909 | 0 | 31,112 / 58,447 | 0 | yes |
-| xrt_stack | 172.8 / 18.9 | 313.8 / 9.6 | 110,000 | 1,932 | 20 | 15,211 + 5,618 macros / 38,678 | 0 | yes |
-| xrt_fetch | 61.6 / 16.9 | 147.4 / 12.3 | 136,063 | 4,459 | 12 | 18,684 + 23,621 macros / 112,743 | 0 | yes |
-| xrt_xform | 403.1 / 7.9 | 1124.1 / 5.4 | 133,295 | 4,333 | 0 | 18,454 / 34,657 | 0 | yes |
+| xrt_stack | 230.5 / 30.1 | 318.1 / 9.9 | 110,025 | 1,198 | 20 | 15,175 + 5,618 macros / 38,763 | 0 | yes |
+| xrt_fetch | 96.4 / 10.9 | 163.2 / 13.4 | 136,466 | 3,023 | 12 | 18,939 + 23,621 macros / 112,743 | 0 | yes |
+| xrt_xform | 173.3 / 15.1 | 887.8 / 5.2 | 204,944 | 5,579 | 0 | 28,002 / 52,943 | 0 | yes |
 | xrt_tri | 184.1 / 16.4 | 1071.3 / 5.1 | 196,194 | 5,209 | 0 | 27,432 / 52,114 | 0 | yes |
 
-Every figure is from `make pnr-unit PNR_UNIT=unit` on the release 1.1 RTL,
-and `make pnr` runs all twelve. xrt_mem_port, xrt_return, xrt_intake and
-xrt_raystore keep the figures of their release 1.0 layouts, because neither
-their RTL nor the types they use changed, and they were not laid out again.
+Every figure is from `make pnr-unit PNR_UNIT=unit`, and `make pnr` runs
+all twelve. The nine units whose RTL or types changed in release 1.2 were
+laid out on the release 1.2 RTL. xrt_mem_port keeps the figures of its
+release 1.0 layout, because neither its RTL nor the types it uses changed
+since. xrt_box and xrt_tri keep their release 1.1 layouts. Their only
+source change is the FP32 adder's new stage parameter, whose default keeps
+the registers and logic of release 1.1, and they were not laid out again.
 xrt_box was laid out before a change of two assertions of its plane adder,
 which synthesis does not read. Cell counts are those of the routed netlist,
 hold buffers included, and no pin of any unit is past its maximum slew,
