@@ -211,13 +211,13 @@ other random register values, so its cycle counts differ slightly.
 | line and branch coverage of `rtl/` | 97.3% of line points (759 of 780), 99.2% of branch points (976 of 984) | 97.4%, 99.3% | 90% each, met | `coverage` |
 | cover points of the test plan | 91 of 92, the other (`c_fill_dead_block`) a known issue with the reason it cannot be reached | 80 of 81 | all | `coverage` |
 | proofs at small sizes | 34 of 34 tasks pass, the fetch and miss-register proofs with the motion record as a third read shape | 34 of 34 | all | `formal` |
-| mutants (deliberate one-line faults, each against its test) | 49 rows: 48 killed, 1 waived (m42, a default that every reader overwrites); m48 survived a first run and is killed since the traversal unit test took motion references | 40 rows: 39 killed, 1 waived | at most 2 waived | `mutants` |
+| mutants (deliberate one-line faults, each against its test) | 49 rows: 48 killed, 1 waived (m42, a default that every reader overwrites); m48 survived a first run and is killed since the traversal unit test takes a motion reference | 40 rows: 39 killed, 1 waived | at most 2 waived | `mutants` |
 | Murphi protocol models | 11 of 11 pass (the longest 153 s), three of them with the motion record | 8 of 8 | all | `model` |
 | timing at the ASAP7 slow corner, whole top flattened | met with 22 ps to spare by the layout estimate; 939,581 cells; netlist before repair -785.6 ps on the stack's event stage | met with 66 ps; 864,898 cells; -304.9 ps on the box, -298.1 ps on the stack | 2.604 ns | `synth` |
 | unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no router violation and no slew, capacitance or fanout violation, meet setup and hold at both corners and are proved equal; nine laid out again on release 1.2 (worst WC setup +96.4 ps on xrt_fetch, worst BC hold +5.2 ps on xrt_xform) | 12 of 12 (+61.6 ps, +5.1 ps) | every unit | `pnr` |
 | synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (23,092 cycles, 186 s) | passes (23,089 cycles) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known, VERSION read | passes (37 cycles) | passes | pass | `gate-reset` |
-| `make ci` on a clean clone with `.ci/run`, 8 cores | a first make ci on a clean clone beside other jobs took 42 minutes (2,544 s) and passed 4 of 5 checks, the mutants failing on m48, which the traversal unit test now kills | 22 minutes (1,284 s) | about 30 minutes | `ci` |
+| `make ci` on a clean clone with `.ci/run`, 8 cores | 5 of 5 checks in 21 minutes (1,238 s; coverage 1,123 s, formal 715 s, mutants 1,233 s) | 22 minutes (1,284 s) | about 30 minutes, met | `ci` |
 
 ### Throughput and the node cache
 
