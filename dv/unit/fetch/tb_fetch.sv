@@ -1199,9 +1199,8 @@ module tb_fetch;
       fail($sformatf("%s: %0d reads held, expected %0d", name, bursts.size(), count));
   endtask
 
-  task automatic run_meet(string name);
-    int sets;
-    sets = CFG.cache_sets;
+  // No errors, every beat at once after four cycles, prompt credits
+  task automatic steady_memory();
     error_pct = 0;
     outside_pct = 0;
     latency_min = 4;
@@ -1209,6 +1208,12 @@ module tb_fetch;
     beat_pct = 100;
     credit_delay_max = 2;
     err_ready_pct = 100;
+  endtask
+
+  task automatic run_meet(string name);
+    int sets;
+    sets = CFG.cache_sets;
+    steady_memory();
     for (int offset = 0; offset < 12; offset++) begin
       int line;
       line = 1 + 2 * sets * (offset + 1);
@@ -1532,13 +1537,7 @@ module tb_fetch;
     reg_a = (Regs > 40) ? 9 : 1;
     reg_b = (Regs > 40) ? 40 : Regs - 2;
     base = 100;
-    error_pct = 0;
-    outside_pct = 0;
-    latency_min = 4;
-    latency_max = 4;
-    beat_pct = 100;
-    credit_delay_max = 2;
-    err_ready_pct = 100;
+    steady_memory();
     collide_row = reg_b;
     collide_beat_reg = reg_a;
     clean_best = -1;
