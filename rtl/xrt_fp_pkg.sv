@@ -20,6 +20,7 @@ package xrt_fp_pkg;
   typedef logic [XF_W-1:0] xf_t;
 
   localparam fp32_t FP32_QNAN = 32'h7FC0_0000;
+  localparam fp32_t FP32_ONE = 32'h3F80_0000;
   localparam fp32_t FP32_POS_INF = 32'h7F80_0000;
   localparam fp32_t FP32_NEG_INF = 32'hFF80_0000;
   localparam xf_t XF_QNAN = {1'b0, 10'h3FF, 23'h40_0000};

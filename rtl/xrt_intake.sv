@@ -38,7 +38,6 @@ module xrt_intake
   localparam int ALLOC_STAGE = FP_RCP_LAT + 1 + XF_MUL_LAT + 1;
   localparam int RCP_DELAY = XF_MUL_LAT + 2;  // reciprocal output to the allocate stage
   localparam int W0_STAGE = ALLOC_STAGE - FP_ADD_LAT - 1;  // side stage that feeds the w0 adder
-  localparam fp32_t FP32_ONE = 32'h3F80_0000;
 
   // A new ray holds its place in the new-ray FIFO from acceptance until
   // traversal control takes it, so the FIFO covers the whole pipeline.

@@ -15,7 +15,6 @@ module xrt_xform_interp
 );
 
   localparam int ELEMENTS = 12;
-  localparam fp32_t FP32_ONE = 32'h3F80_0000;
   localparam fp32_t FP32_NEG_ZERO = 32'h8000_0000;
 
   // OPERANDS
