@@ -217,7 +217,7 @@ other random register values, so its cycle counts differ slightly.
 | unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no router violation and no slew, capacitance or fanout violation, meet setup and hold at both corners and are proved equal; nine laid out again on release 1.2 (worst WC setup +96.4 ps on xrt_fetch, worst BC hold +5.2 ps on xrt_xform) | 12 of 12 (+61.6 ps, +5.1 ps) | every unit | `pnr` |
 | synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (23,092 cycles, 186 s) | passes (23,089 cycles) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known, VERSION read | passes (37 cycles) | passes | pass | `gate-reset` |
-| `make ci` on a clean clone with `.ci/run`, 8 cores | 5 of 5 checks in 21 minutes (1,238 s; coverage 1,123 s, formal 715 s, mutants 1,233 s) | 22 minutes (1,284 s) | about 30 minutes, met | `ci` |
+| `make ci` on a clean clone with `.ci/run`, 8 cores | 5 of 5 checks in 21 minutes (1,273 s; coverage 1,173 s, formal 722 s, mutants 1,271 s) | 22 minutes (1,284 s) | about 30 minutes, met | `ci` |
 
 ### Throughput and the node cache
 
