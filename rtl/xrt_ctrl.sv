@@ -38,7 +38,7 @@ module xrt_ctrl
   localparam int HI_W = ADDR_W - 32;
   localparam int LINE_DIFF_W = ADDR_W - WINDOW_SHIFT;
 
-  localparam logic [31:0] VERSION = 32'h0001_0002;
+  localparam logic [31:0] VERSION = 32'h0001_0003;
   localparam logic [VISIT_W-1:0] VISIT_LIMIT_RESET = VISIT_W'(4096);
 
   // REGISTER ADDRESSES

@@ -463,6 +463,7 @@ module xrt_fetch
           wide: s4_wide,
           node: s4_line,
           origin: ray.rec.origin,
+          dir: ray.rec.dir,
           rcp: ray.rec.rcp,
           tmin: ray.rec.tmin,
           t_best: ray.t_best

@@ -146,8 +146,14 @@ package xrt_pkg;
   // bytes are q[child] of one plane, qlo x first.
   typedef logic [7:0] qbyte_t;
 
+  // Rotation entry of an oriented wide node: k / 16384, range [-2, 2)
+  typedef logic signed [15:0] rot_t;
+
   typedef struct packed {
-    logic [255:0] reserved;
+    logic [103:0] reserved;
+    logic [6:0] flags_reserved;
+    logic oriented;  // the child boxes are boxes in the frame of rot
+    rot_t [8:0] rot;  // row-major, element 0 is r00 at byte 96
     child_ref_t [7:0] child;
     qbyte_t [7:0] qhi_z;
     qbyte_t [7:0] qhi_y;
@@ -444,6 +450,7 @@ package xrt_pkg;
     logic wide;
     line_data_t node;
     fp32_t [2:0] origin;
+    fp32_t [2:0] dir;  // rotated with the origin by an oriented node
     xf_t [2:0] rcp;
     fp32_t tmin;
     fp32_t t_best;

@@ -12,7 +12,7 @@
 #define XRT_STATUS_SLOTS_MASK   (0x1FFu << XRT_STATUS_SLOTS_SHIFT)
 
 #define XRT_VERSION             0x008u
-#define XRT_VERSION_VALUE       0x00010002u /* release 1.2 */
+#define XRT_VERSION_VALUE       0x00010003u /* release 1.3 */
 
 #define XRT_WINDOW_BASE_LO      0x010u
 #define XRT_WINDOW_BASE_HI      0x014u

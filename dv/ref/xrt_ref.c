@@ -514,6 +514,9 @@ void xrt_wide_read(xrt_wide_t *node, const uint8_t line[128])
     node->ref[i] = (uint32_t)r[0] | ((uint32_t)r[1] << 8) | ((uint32_t)r[2] << 16) |
                    ((uint32_t)r[3] << 24);
   }
+  for (int k = 0; k < 9; k++)
+    node->rot[k] = (int16_t)(uint16_t)(line[96 + 2 * k] | (line[97 + 2 * k] << 8));
+  node->flags = line[114];
 }
 
 void xrt_wide_write(const xrt_wide_t *node, uint8_t line[128])
@@ -531,6 +534,11 @@ void xrt_wide_write(const xrt_wide_t *node, uint8_t line[128])
   for (int i = 0; i < 8; i++)
     for (int k = 0; k < 4; k++)
       line[64 + 4 * i + k] = (uint8_t)(node->ref[i] >> (8 * k));
+  for (int k = 0; k < 9; k++) {
+    line[96 + 2 * k] = (uint8_t)((uint16_t)node->rot[k] & 0xFF);
+    line[97 + 2 * k] = (uint8_t)((uint16_t)node->rot[k] >> 8);
+  }
+  line[114] = node->flags;
 }
 
 int xrt_wide_origin_ok(const xrt_wide_t *node)

@@ -153,10 +153,14 @@ typedef struct {
   uint8_t valid;
   uint8_t q[6][8];
   uint32_t ref[8];
+  int16_t rot[9];    /* R row-major, k / 16384, bytes 96-113 */
+  uint8_t flags;     /* byte 114, bit 0 oriented */
 } xrt_wide_t;
 
+#define XRT_WIDE_ORIENTED 0x01u
+
 void xrt_wide_read(xrt_wide_t *node, const uint8_t line[128]);
-void xrt_wide_write(const xrt_wide_t *node, uint8_t line[128]);  /* bytes 96-127 untouched */
+void xrt_wide_write(const xrt_wide_t *node, uint8_t line[128]);  /* bytes 115-127 untouched */
 int  xrt_wide_origin_ok(const xrt_wide_t *node);
 
 /* Dequantized plane X(origin) x+ (q x 2^e), rounded outward */

@@ -821,7 +821,7 @@ module tb_top;
     limit = tb_window_limit();
     spill = tb_spill_base();
     apb.push(OP_WAIT_IDLE, R_STATUS);
-    apb.push(OP_READ_CHECK, R_VERSION, 32'h0001_0002);
+    apb.push(OP_READ_CHECK, R_VERSION, 32'h0001_0003);
     apb.push(OP_READ_ERR, 12'h100);
     apb.push(OP_READ_CHECK, R_CTRL, 32'h1);
     apb.push(OP_READ_CHECK, R_WIN_BASE_LO, 32'h0);
