@@ -290,6 +290,19 @@ such a reference, so a hierarchy written for release 1.1 must keep its
 instance records below 32 GB from the window base. Every other reference
 reads as before.
 
+Format change from release 1.2
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Release 1.2 (VERSION 0x00010002) ignores bytes 96-127 of a wide node. From
+release 1.3 (VERSION 0x00010003) bit 0 of byte 114 marks the node as
+oriented, and bytes 96-113 then hold its rotation. For example, a release
+1.2 wide node whose byte 114 holds 0x01 and whose bytes 96-113 are zero is
+read as oriented with R = 0, so every child whose planes on all three axes
+contain the rotated origin 0 is entered by every ray, and every other child
+by none. The unit does not detect such a node, so a hierarchy written for
+release 1.2 must keep bit 0 of byte 114 clear in its wide nodes. Every
+other byte reads as before.
+
 FP32 node (128 bytes)
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -325,7 +338,9 @@ Bytes    Content                       Type
 48-55    qhi y of children 0-7         unsigned 8-bit x 8
 56-63    qhi z of children 0-7         unsigned 8-bit x 8
 64-95    references of children 0-7    32-bit x 8
-96-127   reserved, ignored
+96-113   rotation R, r00 to r22        signed 16-bit x 9, 14 fraction bits
+114      flags                         bit 0 oriented, bits 7:1 reserved
+115-127  reserved, ignored
 =======  ============================  ====================================
 
 Byte 16 + 8p + i holds plane p of child i, with the planes numbered 0 to 5
@@ -335,6 +350,18 @@ child i covers on that axis the real interval
 [origin[a] + qlo[a][i] x 2^e[a], origin[a] + qhi[a][i] x 2^e[a]], which we
 call its exact box. Dequantization gives the planes that the box
 test uses.
+
+A wide node with bit 0 of byte 114 set is oriented. Its rotation R is held
+row-major at bytes 96 + 2k to 97 + 2k for entry k = 3a + j (row a, column
+j), each a little-endian two's complement integer m that stands for
+m / 16384, so an entry lies in [-2, 2) (0x8000 is -2 and 0x7FFF is
+2 - 2^-14). Child i of an oriented node holds the points x with
+lo <= (R x)[a] <= hi on each axis a, where lo and hi are the child's
+planes on axis a, so its box is a box in the frame that R defines. Every
+R is legal. An R that is not orthonormal, or is singular or zero, defines
+a parallelepiped or a degenerate slab, and the box test takes it as
+written. Bits 7:1 of byte 114 and the rotation bytes of a node with bit 0
+clear are ignored. An FP32 node is never oriented.
 
 Triangle line (128 bytes)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -405,7 +432,8 @@ The box of a child in a node bounds what the child can reach, and the unit
 relies on it only for which rays find which hits. A scene is well formed
 when every child box contains the boxes of its own children, the triangles
 of its leaves and, for an instance, the BLAS root's box taken to world
-space. For a static instance that is the box of M^-1 applied to the root
+space. A child box of an oriented node is a box in the node's frame, so it
+must contain R x for every point x of those, with the stored R. For a static instance that is the box of M^-1 applied to the root
 box. For a motion instance it is the box of M(t)^-1 applied to the root box
 for every time t in [0, 1], where M(t) = (1 - t) M0 + t M1 in exact
 arithmetic, and the box must be unbounded when the determinant of M(t) is
@@ -455,7 +483,8 @@ rounded to nearest even to 24 bits. A rounded magnitude of 2^512 or more
 becomes infinity, and a rounded magnitude below 2^-510 becomes a zero of the
 result's sign. Every NaN result is the quiet NaN. Conversion from FP32 to XF
 is exact for every FP32 value, subnormals included. An exact cancellation in
-an XF sum gives +0, as in IEEE arithmetic. Conversion from XF to
+an XF sum gives +0, as in IEEE arithmetic, except in the directed sums of an
+oriented node, which state their own zeros. Conversion from XF to
 FP32 rounds to nearest even with FP32's subnormals and overflow.
 
 We write ``+``, ``-`` and ``x`` for FP32 operations, ``X(a)`` for the exact
@@ -496,7 +525,8 @@ child i of a wide node on axis a are
 
 where ``e[a]`` is the exponent of the axis (-128 to 127) and q is the
 unsigned byte of the plane (0 to 255).
-These sums are the only XF operations that do not round to nearest even.
+These sums and the four directed sums of an oriented node (Oriented box
+test) are the only XF operations that do not round to nearest even.
 
 The term ``q x 2^e`` is exact in XF for every q and e. The exact sum is a
 multiple of 2^-149 and below 2^136 in magnitude, so no sum can overflow or
@@ -527,8 +557,9 @@ not entered, and its reference is never read, when
   (such a node enters no child), or
 - one of its six planes is a NaN, which only an FP32 node can hold.
 
-Every other child is tested on its planes, for each axis a, with origin
-``o`` and ``r`` from the per-ray constants:
+Every other child of an FP32 node or of a wide node that is not oriented
+is tested on its planes, for each axis a, with origin ``o`` and ``r`` from
+the per-ray constants:
 
 1. ``near`` is lo[a] when the sign bit of ``r[a]`` is clear, else hi[a].
    ``far`` is the other plane.
@@ -556,7 +587,8 @@ checked when they are taken.
 
 Entered children are ordered by ``t_enter_w``, nearest first, ties by the
 lower child index. An FP32 node enters up to four children and a wide node
-up to eight.
+up to eight. The children of an oriented node are tested as in Oriented box
+test, and the entry rule and the order are the same.
 
 No XF result on this path can overflow or underflow for finite FP32 inputs
 and the planes of a wide node with a finite origin, so the widening by
@@ -569,6 +601,86 @@ on or outside that plane rounded to float64, and in exact arithmetic every
 ray that enters the smaller box enters the larger one. The roundings after
 dequantization are the three of an FP32 node, which the widening covers
 with the same margin.
+
+Oriented box test
+~~~~~~~~~~~~~~~~~
+
+An oriented node rotates the ray once, and its eight children share the
+rotated ray. With ``o`` and ``d`` the FP32 origin and direction of the ray
+record that the box pipeline gets (the world ray in TLAS mode and the object
+ray in BLAS mode) and ``R[a][j]`` the exact XF value of the rotation entry
+in row a and column j:
+
+1. ``o'[a] = ((R[a][0] xx X(o[0])) x+ (R[a][1] xx X(o[1]))) x+ (R[a][2] xx X(o[2]))``
+   and ``d'[a]`` the same with ``d``, every product and sum rounded to
+   nearest even. A product with a zero factor is a zero whose sign is the
+   exclusive or of the two signs, and an entry of 0 counts as +0.
+2. ``Eo = 2^(e - 18)``, where e is the exponent of the largest ``|o[j]|``
+   (2^e <= max |o[j]| < 2^(e+1)), taken from the FP32 bits, so a subnormal
+   component counts by its leading one bit. ``Eo`` is +0 when every
+   component of ``o`` is zero. ``Ed`` is formed from ``d`` the same way.
+3. ``oL[a] = o'[a] x+ Eo`` rounded toward plus infinity,
+   ``oU[a] = o'[a] x+ (-Eo)`` rounded toward minus infinity,
+   ``sL[a] = d'[a] x+ Ed`` rounded toward plus infinity and
+   ``sU[a] = d'[a] x+ (-Ed)`` rounded toward minus infinity. Each is the
+   exact sum rounded once to 24 bits. An exact zero sum of two operands of
+   opposite signs is +0 when rounded toward plus infinity and -0 when rounded
+   toward minus infinity, and a sum of two zeros of one sign keeps that sign,
+   as in IEEE 754.
+4. ``rL[a] = rcpx(sL[a])`` and ``rU[a] = rcpx(sU[a])``, where ``rcpx`` of an
+   XF value is its reciprocal correctly rounded to nearest even in XF, with
+   1/±0 = ±infinity and 1/±infinity = ±0. Its result cannot overflow or
+   underflow for these inputs.
+5. For child i and axis a, ``tL = (lo[a] x- oL[a]) xx rL[a]`` and
+   ``tU = (hi[a] x- oU[a]) xx rU[a]``. The lower plane is an entry when the
+   sign bit of ``rL[a]`` is clear and an exit when it is set. The upper plane
+   is an exit when the sign bit of ``rU[a]`` is clear and an entry when it is
+   set. A product of a zero and an infinity is -infinity for an entry and
+   +infinity for an exit.
+6. ``t_enter`` is the maximum of the entries of the three axes, or
+   -infinity if there is none, and ``t_exit`` is the minimum of the exits,
+   or +infinity if there is none. Widening, the entry rule and the order are
+   steps 5 and 6 of Box test.
+
+The valid mask, the origin check and the planes of the children are those
+of Box test and Dequantization. An axis-aligned node is the special case
+``oL = oU = X(o)`` and ``rL = rU = r``: the lower plane is then the near
+plane when the sign bit of ``r[a]`` is clear and the far plane when it is
+set, every axis has one entry and one exit, and the result is that of Box
+test bit for bit.
+
+For example, the 45 degree rotation about z (r00 = r01 = r11 = 11585,
+r10 = -11585, r22 = 16384, the others 0) and d = (1, 1, 0) give the exact
+rotated component (R d)[1] = 0. ``d'[1]`` is 0 too, ``Ed`` = 2^-18, and the
+axis gets ``sL`` = 2^-18 and ``sU`` = -2^-18, so both of its planes are
+entries and it has no exit. A ray whose rotated origin lies inside a thin
+slab on that axis stays inside it for every t, and the test never lets it
+leave.
+
+The test is conservative. For t >= 0, which intake guarantees through
+tmin >= 0, let p(t) be the exact rotated point R o + t R d of the FP32 ray
+and the stored R. Because every entry has magnitude at most 2, the three
+products of step 1 and its two sums have magnitudes of at most 2, 2, 2, 4
+and 6 times max |o[j]|, up to the tiny errors carried along. Each rounding
+adds at most 2^-24 of its result, so the five roundings together add less
+than 17 x 2^-24 x max |o[j]| < 17 x 2^(e-23), which is below 2^(e-18). So
+|o'[a] - (R o)[a]| < Eo and |d'[a] - (R d)[a]| < Ed, and
+p(t)[a] >= oU[a] + sU[a] t and p(t)[a] <= oL[a] + sL[a] t for every t >= 0.
+A t at which p(t) lies inside slab a therefore satisfies
+sL[a] t >= lo[a] - oL[a] and sU[a] t <= hi[a] - oU[a], which is the interval
+that step 5 computes before its last three roundings. The directed roundings
+of step 3 only widen that interval, and the subtract, reciprocal and
+multiply that follow are the three roundings that the widening by 2^-20
+covers, with the same margin as for an axis-aligned node, because no XF
+value on this path can overflow or underflow: ``|sL|`` and ``|sU|`` are at
+least about 2^-191 when they are not zero, and every product stays within
+about 2^±330. The box test of an oriented node therefore never rejects a
+child that the float64 slab test of the ray rotated by the stored R enters,
+with R o and R d computed in float64 from the FP32 ray and the planes taken
+exactly or rounded to float64. A single reciprocal of ``d'`` with a
+relative margin would not be enough: a rotated component that is exactly
+zero comes out of step 1 as a small number, and the computed ray would
+leave a thin slab at a finite t while the exact ray stays in it.
 
 Triangle test
 ~~~~~~~~~~~~~
@@ -925,7 +1037,7 @@ Address      Name                Access        Reset       Fields
 ===========  ==================  ============  ==========  ===================================================
 0x000        CTRL                rw            0x1         0 ENABLE, 1 INVALIDATE (write 1, reads 0, idle only)
 0x004        STATUS              ro            \-          0 IDLE, 24:16 SLOTS_IN_USE
-0x008        VERSION             ro            0x00010002  31:16 major release, 15:0 minor release
+0x008        VERSION             ro            0x00010003  31:16 major release, 15:0 minor release
 0x010        WINDOW_BASE_LO      rw, idle      0           31:7 address bits 31:7, 6:0 read 0
 0x014        WINDOW_BASE_HI      rw, idle      0           15:0 address bits 47:32
 0x018        WINDOW_LIMIT_LO     rw, idle      0           31:7 address bits 31:7 (exclusive limit)
