@@ -34,6 +34,8 @@ package xrt_fp_pkg;
   localparam int FP_RCP_LAT = 8;
   localparam int XF_ADD_LAT = 3;
   localparam int XF_MUL_LAT = 3;
+  localparam int XF_RCP_LAT = FP_RCP_LAT + 1;
+  localparam int XF_ROT_MUL_LAT = 3;
   localparam int FP_WSUB_LAT = 3;
   /* verilator lint_on UNUSEDPARAM */
 

@@ -5,7 +5,7 @@ UNIT_VERILATOR ?= $(or $(VERILATOR),verilator)
 UNIT_VERILATOR_FLAGS = --binary --assert -Wall -j 0 -CFLAGS "-O2 -ffp-contract=off"
 UNIT_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+7
 
-UNIT_FP_TESTS = fp_pkg fp_add fp_mul fp_wsub fp_rcp xf_add xf_mul
+UNIT_FP_TESTS = fp_pkg fp_add fp_mul fp_wsub fp_rcp xf_add xf_mul xf_rcp xf_add_dir xf_rot_mul
 UNIT_COMMON_TESTS = fifo arb ram
 
 UNIT_FP_RTL = $(shell cat rtl/xrt_fp.f)

@@ -401,6 +401,92 @@ uint64_t ref_fp_rcp_xf(uint32_t a) {
   return xf_round(sign, quotient, 23 - unbiased - 62, remainder != 0);
 }
 
+// 1/a of an xf value rounded to xf, from an exact integer quotient and remainder.
+uint64_t ref_xf_rcp(uint64_t a) {
+  int sign = xf_sign(a);
+  u128 quotient, remainder, dividend = (u128)1 << 62;
+  if (xf_nan(a)) return XF_QNAN;
+  if (xf_inf(a)) return (uint64_t)sign << 33;
+  if (xf_zero(a)) return (uint64_t)sign << 33 | (uint64_t)XF_EXP_MAX << 23;
+  quotient = dividend / xf_sig(a);
+  remainder = dividend % xf_sig(a);
+  return xf_round(sign, quotient, 23 - (xf_exp(a) - XF_BIAS) - 62, remainder != 0);
+}
+
+// Rounds (-1)^sign * mag * 2^exp2, mag nonzero, toward plus infinity (up) or
+// minus infinity. Overflow and underflow go to infinity or 2^-510 when the
+// rounding raises the magnitude, else to the largest finite value or zero.
+static uint64_t xf_round_directed(int sign, u128 mag, int exp2, int up) {
+  uint64_t sign_bit = (uint64_t)sign << 33;
+  int away = up != sign;
+  int msb = 127 - clz128(mag);
+  int shift = msb - 23;
+  int exponent = msb + exp2 + XF_BIAS;
+  u128 kept;
+  int inexact = 0;
+  if (shift > 0) {
+    kept = mag >> shift;
+    inexact = (mag & (((u128)1 << shift) - 1)) != 0;
+  } else {
+    kept = mag << -shift;
+  }
+  if (inexact && away) kept++;
+  if (kept >> 24) {
+    kept >>= 1;
+    exponent++;
+  }
+  if (exponent >= XF_EXP_MAX)
+    return away ? sign_bit | (uint64_t)XF_EXP_MAX << 23 : sign_bit | 0x1FF7FFFFFull;
+  if (exponent < 1) return away ? sign_bit | 1ull << 23 : sign_bit;
+  return sign_bit | (uint64_t)exponent << 23 | ((uint64_t)kept & 0x7FFFFF);
+}
+
+// a + b rounded once toward plus infinity (up) or minus infinity. The larger
+// operand is scaled by 2^100. A smaller operand more than 100 binades below
+// lies strictly between 0 and 2^23 in those units, far under half an ulp of
+// the sum, so a stand-in of 1 rounds the same in both directions.
+uint64_t ref_xf_add_dir(uint64_t a, uint64_t b, int up) {
+  int shift;
+  __int128 large, small, sum;
+  if (xf_nan(a) || xf_nan(b)) return XF_QNAN;
+  if (xf_inf(a) && xf_inf(b) && xf_sign(a) != xf_sign(b)) return XF_QNAN;
+  if (xf_inf(a)) return a;
+  if (xf_inf(b)) return b;
+  if (xf_zero(a) && xf_zero(b)) {
+    if (xf_sign(a) == xf_sign(b)) return (uint64_t)xf_sign(a) << 33;
+    return up ? 0 : 1ull << 33;
+  }
+  if (xf_zero(a)) return b;
+  if (xf_zero(b)) return a;
+  if (xf_exp(b) > xf_exp(a)) {
+    uint64_t t = a;
+    a = b;
+    b = t;
+  }
+  shift = xf_exp(a) - xf_exp(b);
+  large = (__int128)xf_sig(a) << 100;
+  small = shift <= 100 ? (__int128)xf_sig(b) << (100 - shift) : 1;
+  sum = (xf_sign(a) ? -large : large) + (xf_sign(b) ? -small : small);
+  if (sum == 0) return up ? 0 : 1ull << 33;
+  return xf_round_directed(sum < 0, (u128)(sum < 0 ? -sum : sum), xf_exp(a) - XF_BIAS - 123,
+                           up);
+}
+
+// X(a) xx (r / 16384) from the exact integer product of the significand
+// and |r|, at most 40 bits.
+uint64_t ref_xf_rot_mul(uint32_t a, int r) {
+  int sign = (int)(a >> 31) ^ (r < 0);
+  uint32_t exp = a >> 23 & 0xFF;
+  uint64_t sig = (a & 0x7FFFFF) | (exp ? 0x800000u : 0);
+  uint64_t magnitude = (uint64_t)(r < 0 ? -(int64_t)r : r);
+  if (exp == 255) {
+    if ((a & 0x7FFFFF) || r == 0) return XF_QNAN;
+    return (uint64_t)sign << 33 | (uint64_t)XF_EXP_MAX << 23;
+  }
+  if (sig == 0 || magnitude == 0) return (uint64_t)sign << 33;
+  return xf_round(sign, (u128)sig * magnitude, (int)(exp ? exp : 1) - 150 - 14, 0);
+}
+
 // XF CONVERSIONS AND COMPARES
 // xf values fit long double exactly, so conversions and compares go through it.
 static long double xf_value(uint64_t x) {
@@ -552,6 +638,64 @@ void gen_xf_mul_pair(uint64_t *a, uint64_t *b) {
   } while (b_exp < 1 || b_exp > 1022);
   *a = make_xf(rng32() & 1, (uint32_t)a_exp, gen_frac());
   *b = make_xf(rng32() & 1, (uint32_t)b_exp, gen_frac());
+}
+
+// Pairs for directed sums: overflow and flush edges, exact and near
+// cancellations, and operands far enough apart that only a sticky bit is left.
+void gen_xf_add_edge_pair(uint64_t *a, uint64_t *b) {
+  uint32_t sign = rng32() & 1;
+  int exp, near_exp;
+  switch (rng_below(6)) {
+    case 0:
+      *a = make_xf(sign, 1010 + rng_below(13), gen_frac());
+      *b = make_xf(rng_below(4) ? sign : !sign, 990 + rng_below(33), gen_frac());
+      return;
+    case 1:
+      exp = 1 + (int)rng_below(28);
+      near_exp = exp + (int)rng_below(3) - 1;
+      *a = make_xf(sign, (uint32_t)exp, gen_frac());
+      *b = make_xf(!sign, (uint32_t)(near_exp < 1 ? 1 : near_exp), rng32());
+      return;
+    case 2:
+      *a = gen_xf();
+      *b = xf_nan(*a) ? *a : *a ^ 1ull << 33;
+      return;
+    case 3:
+      exp = 1 + (int)rng_below(1022);
+      *a = make_xf(sign, (uint32_t)exp, gen_frac());
+      *b = make_xf(!sign, (uint32_t)exp, ((uint32_t)*a + rng_below(9) - 4) & 0x7FFFFF);
+      return;
+    case 4:
+      exp = 64 + (int)rng_below(900);
+      *a = make_xf(sign, (uint32_t)exp, gen_frac());
+      *b = make_xf(rng32() & 1, (uint32_t)(exp - 24 - (int)rng_below(40)), gen_frac());
+      return;
+    default:
+      exp = 1 + (int)rng_below(1022);
+      *a = make_xf(sign, (uint32_t)exp, 0x7FFFFF ^ (rng_below(2) ? 0 : 1u << rng_below(4)));
+      *b = make_xf(sign, (uint32_t)(exp > 30 ? exp - 22 - (int)rng_below(8) : 1), gen_frac());
+      return;
+  }
+}
+
+// Rotation elements: the ends of the range, zero, units, powers of two and
+// random values.
+static const int rot_specials[] = {
+    -32768, 32767, 0, 1, -1, 16384, -16384, 8192, -8192, 16383, -16383, 16385, -16385,
+    2, -2, 3, -32767, 255, -256, 0x5555, -0x5555, 0x2AAA, 11585, -11585,
+};
+
+int rot_special_count(void) { return sizeof rot_specials / sizeof rot_specials[0]; }
+
+int rot_special(int index) { return rot_specials[index]; }
+
+int gen_rot(void) {
+  switch (rng_below(6)) {
+    case 0: return rot_specials[rng_below(rot_special_count())];
+    case 1: return (rng32() & 1 ? -1 : 1) * (1 << rng_below(15));
+    case 2: return (int)rng_below(64) - 32;
+    default: return (int)(int16_t)rng32();
+  }
 }
 
 #ifdef __cplusplus
