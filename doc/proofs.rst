@@ -35,6 +35,12 @@ Reductions
   because at 4 slots and 4 registers their tasks do not finish within
   600 s. With 4 miss registers the progress task is proved
   (``progress_regs4``), but the order task does not finish within 600 s.
+  A merge of age classes with a candidate in each of the two classes needs
+  three live slots, so the scheduler's cover task ``cover_slots4`` runs at
+  4 slots with one ray an epoch. It reaches a merge at cycle 10, a merge
+  while the pick takes the merged class at 11 and a merge with two
+  candidates at 14. An order task at 4 slots did not finish within 600 s, so
+  that state is reached at 4 slots but proved safe only at 2.
 - The fetch harness runs the whole fetch unit (tags, data RAM, miss
   registers, waiter lists, replay, overflow list, S1 to S4 and the credits)
   with 4 slots, 2 sets of 2 ways and pipe FIFO depths of 2 (box), 3
@@ -237,6 +243,25 @@ Results
    * - A pushed slot is picked within 48 cycles when the fetch unit never
        stalls.
      - ``sched`` ``progress``
+     - 2 slots
+     - abc pdr
+     - proved
+     - unbounded
+   * - The epoch, every slot's age class and the live count of each class
+       follow an independent model of the age order, merges included. Only
+       ready slots are read, each class candidate is a ready slot of its own
+       class, no two candidate registers name one slot, and an age pick
+       never passes a ray of an older class that was ready the cycle
+       before. The ``order`` and ``progress`` tasks run with two rays an
+       epoch, and the two tasks below with one ray an epoch, so that every
+       push turns the wheel and the reused class is often still live.
+     - ``sched`` ``order``, ``order_epoch1``
+     - 2 slots, starvation period 4
+     - abc pdr
+     - proved
+     - unbounded
+   * - The bounds above, with one ray an epoch.
+     - ``sched`` ``progress_epoch1``
      - 2 slots
      - abc pdr
      - proved

@@ -95,8 +95,9 @@ module xrt_sched
 
   // SELECTION STAGE
 
-  logic [NUM_CLASSES-1:0] cand_valid_q;  // lowest ready slot of each class
+  logic [NUM_CLASSES-1:0] cand_valid_q;  // next ready slot of each class
   index_t [NUM_CLASSES-1:0] cand_slot_q;
+  index_t [NUM_CLASSES-1:0] class_pointer_q;  // last slot taken from each class
   logic starve_valid_q;
   index_t starve_slot_q;
   index_t pointer_q;
@@ -265,7 +266,9 @@ module xrt_sched
   logic   to_ready;
   logic   store;
   logic   epoch_advance;
+  logic   merge;
   class_t next_epoch;
+  class_t merge_class;
   class_t new_class;
 
   assign front_in_valid = push_valid && push.express && !take_bypass && order_clear
@@ -274,9 +277,13 @@ module xrt_sched
   assign to_ready = push_valid && !push.express;
   assign store = to_ready || order_in_valid;
 
+  // The epoch advances whatever the oldest class holds. Its rays then join
+  // the second-oldest class in the same cycle, so new rays never share a
+  // class with rays of a whole turn ago and intake never waits.
   assign next_epoch = epoch_q + 1'b1;
-  assign epoch_advance = push_valid && push.first &&
-      (epoch_rays_q == EPOCH_W'(EPOCH_RAYS)) && (live_q[next_epoch] == '0);
+  assign merge_class = epoch_q + 2'd2;
+  assign epoch_advance = push_valid && push.first && (epoch_rays_q == EPOCH_W'(EPOCH_RAYS));
+  assign merge = epoch_advance && (live_q[next_epoch] != '0);
   assign new_class = epoch_advance ? next_epoch : epoch_q;
 
   // REQUEST RAM
@@ -324,6 +331,13 @@ module xrt_sched
       if (free_valid) begin
         aged_q[slot_index(free_slot)] <= 1'b0;
       end
+      if (epoch_advance) begin
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          if (class_q[s] == next_epoch) begin
+            class_q[s] <= merge_class;
+          end
+        end
+      end
       if (push_valid && push.first) begin
         class_q[slot_index(push.req.slot)] <= new_class;
         aged_q[slot_index(push.req.slot)]  <= 1'b1;
@@ -334,12 +348,35 @@ module xrt_sched
   // EPOCHS
 
   class_t free_class;
-  logic   free_aged;
+  class_t free_class_merged;
+  logic free_aged;
+  logic [NUM_CLASSES-1:0][LIVE_W-1:0] live_held;
+  logic [NUM_CLASSES-1:0][LIVE_W-1:0] live_held_new;
+  logic [NUM_CLASSES-1:0][LIVE_W-1:0] live_advanced;
 
   // A ray that ends before its first push (a procedural root, say) never
   // took a class, so its free releases nothing.
   assign free_class = class_q[slot_index(free_slot)];
-  assign free_aged  = free_valid && aged_q[slot_index(free_slot)];
+  assign free_class_merged = free_class == next_epoch ? merge_class : free_class;
+  assign free_aged = free_valid && aged_q[slot_index(free_slot)];
+
+  // The counts for an epoch that holds and for one that advances are formed
+  // from the free alone, and the push only selects among them, because the
+  // push reaches the unit about half way through the cycle.
+  always_comb begin
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      live_held[k] = live_q[k] - LIVE_W'(free_aged && free_class == class_t'(k));
+      live_held_new[k] = live_held[k] + 1'b1;
+      if (class_t'(k) == next_epoch) begin
+        live_advanced[k] = LIVE_W'(1);
+      end else if (class_t'(k) == merge_class) begin
+        live_advanced[k] = live_q[k] + live_q[next_epoch]
+            - LIVE_W'(free_aged && free_class_merged == class_t'(k));
+      end else begin
+        live_advanced[k] = live_held[k];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,14 +385,18 @@ module xrt_sched
       epoch_rays_q <= '0;
     end else begin
       for (int k = 0; k < NUM_CLASSES; k++) begin
-        live_q[k] <= live_q[k]
-            + LIVE_W'(push_valid && push.first && new_class == class_t'(k))
-            - LIVE_W'(free_aged && free_class == class_t'(k));
+        if (epoch_advance) begin
+          live_q[k] <= live_advanced[k];
+        end else if (push_valid && push.first && class_t'(k) == epoch_q) begin
+          live_q[k] <= live_held_new[k];
+        end else begin
+          live_q[k] <= live_held[k];
+        end
       end
       if (epoch_advance) begin
         epoch_q <= next_epoch;
         epoch_rays_q <= EPOCH_W'(1);
-      end else if (push_valid && push.first && epoch_rays_q != EPOCH_W'(EPOCH_RAYS)) begin
+      end else if (push_valid && push.first) begin
         epoch_rays_q <= epoch_rays_q + 1'b1;
       end
     end
@@ -363,36 +404,77 @@ module xrt_sched
 
   // CLASS CANDIDATES
 
-  // Each class looks for its lowest ready slot other than its registered
-  // candidate, and keeps the candidate when it was not issued and is lower.
-  // The late issue decision then only drives the final select, and the slot
+  // Each class holds a registered candidate until it is issued, and then
+  // takes the next ready slot above it, wrapping at the last slot. A class
+  // without a candidate searches from the slot it issued last. A slot that
+  // becomes ready behind the candidate therefore waits for the next round.
+  // The late issue decision only drives the final select, and the slot
   // issued this cycle can never reappear next cycle.
-  logic   [NUM_CLASSES-1:0] cand_valid_d;
+  //
+  // A claimed starvation turn will read its slot, which a class search could
+  // also take, so that slot is left out of every search while the claim waits.
+  //
+  // In a merge the reused class hands its candidate and pointer to the
+  // second-oldest class, which is the next class up. The second-oldest class
+  // then leaves its own candidate to the search, so no slot is named by two
+  // registers, and none by a register of a class it has left.
+  slot_vec_t starve_mask;
+  logic [NUM_CLASSES-1:0] cand_valid_next;
+  index_t [NUM_CLASSES-1:0] cand_slot_next;
+  index_t [NUM_CLASSES-1:0] class_pointer_next;
+  logic [NUM_CLASSES-1:0] cand_valid_d;
   index_t [NUM_CLASSES-1:0] cand_slot_d;
+  index_t [NUM_CLASSES-1:0] class_pointer_d;
+
+  assign starve_mask = starve_claim ? slot_vec_t'(1) << starve_slot_q : '0;
 
   always_comb begin
     for (int k = 0; k < NUM_CLASSES; k++) begin
       slot_vec_t members;
-      logic [INDEX_W:0] found;
+      slot_vec_t after_start;
+      index_t start;
+      logic [INDEX_W:0] found_after;
+      logic [INDEX_W:0] found_any;
       logic picked;
-      logic keep;
 
+      start = cand_valid_q[k] ? cand_slot_q[k] : class_pointer_q[k];
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        members[s] = ready_q[s] && class_q[s] == class_t'(k)
+        members[s] = ready_q[s] && class_q[s] == class_t'(k) && !starve_mask[s]
             && !(cand_valid_q[k] && cand_slot_q[k] == index_t'(s));
       end
-      found = find_first(members);
+      after_start = {{(NUM_SLOTS - 1) {1'b1}}, 1'b0} << start;
+      found_after = find_first(members & after_start);
+      found_any = find_first(members);
+      picked = cand_valid_q[k] && ((take_age && age_class == class_t'(k))
+          || (take_starve && cand_slot_q[k] == starve_slot_q));
 
-      picked = (take_age && age_class == class_t'(k))
-          || (take_starve && cand_slot_q[k] == starve_slot_q);
-      keep = cand_valid_q[k] && !picked;
-
-      if (keep && (!found[INDEX_W] || cand_slot_q[k] < found[INDEX_W-1:0])) begin
-        cand_valid_d[k] = 1'b1;
-        cand_slot_d[k]  = cand_slot_q[k];
+      if (cand_valid_q[k] && !picked) begin
+        cand_valid_next[k] = 1'b1;
+        cand_slot_next[k]  = cand_slot_q[k];
       end else begin
-        cand_valid_d[k] = found[INDEX_W];
-        cand_slot_d[k]  = found[INDEX_W-1:0];
+        cand_valid_next[k] = found_any[INDEX_W];
+        cand_slot_next[k]  = found_after[INDEX_W] ? found_after[INDEX_W-1:0] : found_any[INDEX_W-1:0];
+      end
+      class_pointer_next[k] = picked ? cand_slot_q[k] : class_pointer_q[k];
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      class_t below;
+      below = class_t'(k) - 1'b1;
+      cand_valid_d[k] = cand_valid_next[k];
+      cand_slot_d[k] = cand_slot_next[k];
+      class_pointer_d[k] = class_pointer_next[k];
+      if (epoch_advance && class_t'(k) == next_epoch) begin
+        cand_valid_d[k] = 1'b0;
+      end
+      if (merge && class_t'(k) == merge_class) begin
+        class_pointer_d[k] = class_pointer_next[below];
+        if (cand_valid_next[below]) begin
+          cand_valid_d[k] = 1'b1;
+          cand_slot_d[k]  = cand_slot_next[below];
+        end
       end
     end
   end
@@ -411,6 +493,7 @@ module xrt_sched
     if (!rst_n) begin
       cand_valid_q <= '0;
       cand_slot_q <= '0;
+      class_pointer_q <= {NUM_CLASSES{index_t'(NUM_SLOTS - 1)}};
       starve_valid_q <= 1'b0;
       starve_slot_q <= '0;
       pointer_q <= index_t'(NUM_SLOTS - 1);
@@ -418,8 +501,15 @@ module xrt_sched
     end else begin
       cand_valid_q <= cand_valid_d;
       cand_slot_q <= cand_slot_d;
-      starve_valid_q <= starve_any[INDEX_W];
-      starve_slot_q <= starve_after[INDEX_W] ? starve_after[INDEX_W-1:0] : starve_any[INDEX_W-1:0];
+      class_pointer_q <= class_pointer_d;
+      // A claimed turn keeps its slot until the read is issued. Nothing else
+      // issues meanwhile, so the slot stays ready, and the class searches that
+      // left it out cannot pass it by. The turn ends with the read, so the
+      // search result lost in that cycle is never claimed.
+      if (!starve_claim) begin
+        starve_valid_q <= starve_any[INDEX_W];
+        starve_slot_q  <= starve_after[INDEX_W] ? starve_after[INDEX_W-1:0] : starve_any[INDEX_W-1:0];
+      end
       if (take_starve || starve_served) begin
         pointer_q <= starve_slot_q;
       end
@@ -604,6 +694,7 @@ module xrt_sched
   ))
   else $error("pick changed while stalled");
 
+  no_issue_unready :
   assert property (@(posedge clk) disable iff (!rst_n) ready_read |-> ready_q[read_slot])
   else $error("issue of a slot that is not ready");
 
@@ -625,6 +716,43 @@ module xrt_sched
       32'(front_count) + 32'(order_count) <= NUM_SLOTS)
   else $error("express requests outnumber the slots");
 
+  // age classes
+  logic [NUM_CLASSES-1:0][LIVE_W-1:0] aged_count;
+
+  always_comb begin
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      aged_count[k] = '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        aged_count[k] += LIVE_W'(aged_q[s] && class_q[s] == class_t'(k));
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (ready_q & ~aged_q) == '0)
+  else $error("ready slot without an age class");
+
+  new_class_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      epoch_advance |=> live_q[epoch_q] == LIVE_W'(1))
+  else $error("epoch advanced into a class that still holds rays");
+
+  for (genvar k = 0; k < NUM_CLASSES; k++) begin : gen_class_checks
+    live_matches_class :
+    assert property (@(posedge clk) disable iff (!rst_n) live_q[k] == aged_count[k])
+    else $error("live count of class %0d is %0d, %0d slots hold it", k, live_q[k], aged_count[k]);
+
+    cand_in_class :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cand_valid_q[k] |-> ready_q[cand_slot_q[k]] && class_q[cand_slot_q[k]] == class_t'(k))
+    else $error("class candidate is not a ready slot of its class");
+
+    for (genvar j = k + 1; j < NUM_CLASSES; j++) begin : gen_pairs
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(cand_valid_q[k] && cand_valid_q[j] && cand_slot_q[k] == cand_slot_q[j]))
+      else $error("slot %0d is the candidate of classes %0d and %0d", cand_slot_q[k], k, j);
+    end
+  end
+
   // COVER POINTS
 
   c_express_order_full :
@@ -634,11 +762,15 @@ module xrt_sched
   c_turn_over_express :
   cover property (@(posedge clk) disable iff (!rst_n) take_starve && (front_valid || order_valid));
 
-  for (genvar k = 0; k < NUM_CLASSES; k++) begin : gen_class_checks
-    assert property (@(posedge clk) disable iff (!rst_n)
-        cand_valid_q[k] |-> ready_q[cand_slot_q[k]] && class_q[cand_slot_q[k]] == class_t'(k))
-    else $error("class candidate is not a ready slot of its class");
-  end
+  c_age_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) merge);
+
+  c_age_merge_two_candidates :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      merge && cand_valid_q[next_epoch] && cand_valid_q[merge_class]);
+
+  c_age_merge_pick :
+  cover property (@(posedge clk) disable iff (!rst_n) merge && take_age && age_class == next_epoch);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

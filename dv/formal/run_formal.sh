@@ -14,6 +14,7 @@ mkdir -p "$build"
 
 # harness task, the longest first, because they start in list order
 tasks="
+sched cover_slots4
 return progress
 stack window_quiet
 stack window
@@ -32,6 +33,8 @@ return resume_stale
 return cover
 sched order
 sched progress
+sched order_epoch1
+sched progress_epoch1
 sched cover
 mshr order
 mshr progress

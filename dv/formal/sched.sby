@@ -1,21 +1,27 @@
 [tasks]
-cover
-order
-progress
+cover reach
+order prove
+progress prove
+order_epoch1 prove
+progress_epoch1 prove
+cover_slots4 reach
 
 [options]
-~cover: mode prove
-cover: mode cover
-cover: depth 40
+prove: mode prove
+reach: mode cover
+reach: depth 40
 
 [engines]
-~cover: abc pdr
-cover: smtbmc yices
+prove: abc pdr
+reach: smtbmc yices
 
 [script]
 order: read_slang -D SYNTHESIS xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1r1w.sv xrt_fifo.sv xrt_sched.sv xrt_fv_sched.sv --top xrt_fv_sched
-cover: read_slang -D SYNTHESIS -D FV_COVER xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1r1w.sv xrt_fifo.sv xrt_sched.sv xrt_fv_sched.sv --top xrt_fv_sched
+cover: read_slang -D SYNTHESIS -D FV_COVER -G EPOCH_RAYS=1 xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1r1w.sv xrt_fifo.sv xrt_sched.sv xrt_fv_sched.sv --top xrt_fv_sched
 progress: read_slang -D SYNTHESIS -D FV_PROGRESS xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1r1w.sv xrt_fifo.sv xrt_sched.sv xrt_fv_sched.sv --top xrt_fv_sched
+order_epoch1: read_slang -D SYNTHESIS -G EPOCH_RAYS=1 xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1r1w.sv xrt_fifo.sv xrt_sched.sv xrt_fv_sched.sv --top xrt_fv_sched
+progress_epoch1: read_slang -D SYNTHESIS -D FV_PROGRESS -G EPOCH_RAYS=1 xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1r1w.sv xrt_fifo.sv xrt_sched.sv xrt_fv_sched.sv --top xrt_fv_sched
+cover_slots4: read_slang -D SYNTHESIS -D FV_COVER -D FV_TWO_CANDIDATES -G NUM_SLOTS=4 -G EPOCH_RAYS=1 xrt_fp_pkg.sv xrt_pkg.sv xrt_ram_1r1w.sv xrt_fifo.sv xrt_sched.sv xrt_fv_sched.sv --top xrt_fv_sched
 prep -top xrt_fv_sched
 flatten
 memory_map

@@ -1,9 +1,10 @@
-// Proof harness of the scheduler with a shadow of each slot's visits.
+// Proof harness of the scheduler with a shadow of each slot's visits and age class.
 module xrt_fv_sched
   import xrt_pkg::*;
 #(
-    parameter  int NUM_SLOTS = 2,
-    localparam int INDEX_W   = $clog2(NUM_SLOTS)
+    parameter  int NUM_SLOTS  = 2,
+    parameter  int EPOCH_RAYS = 2,
+    localparam int INDEX_W    = $clog2(NUM_SLOTS)
 ) (
     input logic               clk,
     input logic               push_valid,
@@ -25,13 +26,18 @@ module xrt_fv_sched
       stack_limit: 256,
       express_depth: 2,
       starve_period: 4,
-      epoch_rays: 2,
+      epoch_rays: EPOCH_RAYS,
       errlog_depth: 8,
       box_fifo_depth: 32,
       tri_fifo_depth: 64,
       xform_fifo_depth: 48
   };
   localparam int COUNT_W = 7;
+  localparam int NUM_CLASSES = 8;
+  localparam int LIVE_W = $clog2(NUM_SLOTS + 1);
+  localparam int EPOCH_W = $clog2(EPOCH_RAYS + 1);
+
+  typedef logic [2:0] class_t;
 
   // Starvation rule scaled to this configuration: every slot in turn, each
   // turn a starvation period of picks, plus the picks already in the pipeline
@@ -134,6 +140,64 @@ module xrt_fv_sched
     end
   end
 
+  // AGE SHADOW
+  // The class given to new rays moves on after every EPOCH_RAYS first pushes.
+  // Rays still holding the class it reuses join the next class up.
+
+  logic                                 advance;
+  class_t                               reused_class;
+  class_t                               epoch_h;
+  logic   [    EPOCH_W-1:0]             epoch_count_h;
+  logic   [  NUM_SLOTS-1:0]             aged_h;
+  class_t [  NUM_SLOTS-1:0]             class_h;
+  logic                                 advanced_h;
+  logic   [  NUM_SLOTS-1:0]             ready_before_h;  // scheduler's ready set one cycle ago
+  logic   [NUM_CLASSES-1:0][LIVE_W-1:0] live_h;
+
+  assign advance = push_valid && push_first && epoch_count_h == EPOCH_W'(EPOCH_RAYS);
+  assign reused_class = epoch_h + 3'd1;
+
+  always_comb begin
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      live_h[k] = '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        live_h[k] = live_h[k] + LIVE_W'(aged_h[s] && class_h[s] == class_t'(k));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_h <= '0;
+      epoch_count_h <= '0;
+      aged_h <= '0;
+      class_h <= '0;
+      advanced_h <= 1'b0;
+      ready_before_h <= '0;
+    end else begin
+      advanced_h <= advance;
+      ready_before_h <= u_sched.ready_q;
+      if (push_valid && push_first) begin
+        epoch_count_h <= advance ? EPOCH_W'(1) : epoch_count_h + EPOCH_W'(1);
+      end
+      if (advance) begin
+        epoch_h <= reused_class;
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (advance && aged_h[s] && class_h[s] == reused_class) begin
+          class_h[s] <= reused_class + 3'd1;
+        end
+        if (free_valid && free_index == INDEX_W'(s)) begin
+          aged_h[s] <= 1'b0;
+        end
+        if (push_valid && push_first && push_index == INDEX_W'(s)) begin
+          aged_h[s]  <= 1'b1;
+          class_h[s] <= advance ? reused_class : epoch_h;
+        end
+      end
+    end
+  end
+
   // ENVIRONMENT
 
   // A slot is pushed only between visits, first when its ray is new, and
@@ -175,6 +239,54 @@ module xrt_fv_sched
   end
   assert property (@(posedge clk) bound_ok);
 
+  // Age classes match the shadow, and the class given to new rays holds only
+  // the ray that opened it.
+  logic classes_ok;
+  always_comb begin
+    classes_ok = u_sched.epoch_q == epoch_h;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      classes_ok = classes_ok && u_sched.aged_q[s] == aged_h[s]
+          && (!aged_h[s] || u_sched.class_q[s] == class_h[s]);
+    end
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      classes_ok = classes_ok && u_sched.live_q[k] == live_h[k];
+    end
+    classes_ok = classes_ok && (!advanced_h || live_h[epoch_h] == LIVE_W'(1));
+    classes_ok = classes_ok || !rst_n;
+  end
+  assert property (@(posedge clk) classes_ok);
+
+  // Only ready slots are read, and each candidate register names a ready slot
+  // of its own class.
+  logic reads_ok;
+  always_comb begin
+    reads_ok = !u_sched.ready_read || u_sched.ready_q[u_sched.read_slot];
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      reads_ok = reads_ok && (!u_sched.cand_valid_q[k]
+          || (u_sched.ready_q[u_sched.cand_slot_q[k]]
+          && class_h[u_sched.cand_slot_q[k]] == class_t'(k)));
+    end
+    reads_ok = reads_ok || !rst_n;
+  end
+  assert property (@(posedge clk) reads_ok);
+
+  // An age pick takes the oldest class among slots that were ready in the
+  // previous cycle too. Rank 0 is the oldest class, the one after the epoch.
+  logic   age_order_ok;
+  class_t age_pick_rank;
+  always_comb begin
+    age_pick_rank = class_h[u_sched.cand_slot_q[u_sched.age_class]] - epoch_h - 3'd1;
+    age_order_ok  = 1'b1;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (u_sched.take_age && u_sched.ready_q[s] && ready_before_h[s]
+          && class_t'(class_h[s] - epoch_h - 3'd1) < age_pick_rank) begin
+        age_order_ok = 1'b0;
+      end
+    end
+    age_order_ok = age_order_ok || !rst_n;
+  end
+  assert property (@(posedge clk) age_order_ok);
+
 `ifdef FV_COVER
   // REACHABILITY
   logic late_pick;
@@ -183,6 +295,13 @@ module xrt_fv_sched
   cover property (@(posedge clk) rst_n && pop && push_valid && push_express);
   cover property (@(posedge clk) rst_n && late_pick);
   cover property (@(posedge clk) rst_n && free_valid);
+  cover property (@(posedge clk) rst_n && u_sched.merge);
+  cover property (@(posedge clk) rst_n && u_sched.merge && u_sched.take_age
+      && u_sched.age_class == u_sched.next_epoch);
+`ifdef FV_TWO_CANDIDATES
+  cover property (@(posedge clk) rst_n && u_sched.merge && u_sched.cand_valid_q[u_sched.next_epoch]
+      && u_sched.cand_valid_q[u_sched.merge_class]);
+`endif
 `endif
 
 endmodule
