@@ -997,7 +997,7 @@ a motion record looked up while its line is  a hit, served from the cache, no re
 cached as a node or triangle line
 a motion record looked up after its read     a new 128-byte read, because records are not cached
 delivered
-two rays ready at once                       express rays in push order, others free, bounded as below
+two rays ready at once                       express rays in push order, then the oldest age class, bounded as below
 final responses and candidates of two rays   order is free
 resume against the slot's next candidate     only the matching sequence number acts
 resume for a slot that was freed and reused  dropped with BAD_RESUME unless handle matches
@@ -1021,9 +1021,30 @@ lookup within 4 cycles.
 Under contention an express ray that finds N - 1 express rays waiting ahead
 of it is picked within N + ceil(N / 15) + 3 picks, which is 277 picks with
 256 slots. While the fetch unit takes a pick every cycle it is picked within
-N + 2 x ceil(N / 15) + 2 cycles, which is 294 cycles with 256 slots. Any
-other ready ray is picked within 16 x 256 picks, plus at most 24 picks that
-were already in the scheduler's pipeline.
+N + 2 x ceil(N / 15) + 2 cycles, which is 294 cycles with 256 slots.
+
+Every other ready ray is picked by age. A ray takes the current age class
+when it takes a slot, and the class given to new rays moves on after every
+32 rays that take a slot, round eight classes. A ray that intake retires at
+once takes no slot and is not counted. When the class given to new rays
+moves on to a class that still holds rays (the oldest), those rays join the
+second-oldest class in the same cycle, which then becomes the oldest. Intake
+never waits, and rays that outlive a whole round gather in the oldest
+class. The oldest class that holds a ready ray is
+picked first. Within a class the slots are picked in rotation, upward from
+the slot picked last and wrapping at the last slot. A class chooses its next
+slot when its previous choice is picked, or when it has no choice yet, so a
+ray that becomes ready after that choice and behind the chosen slot waits
+for the following round.
+
+Such a ray is picked within 16 x 256 picks, plus at most 24 picks that were
+already in the scheduler's pipeline, whatever the other rays do. While its
+class is the oldest class with a ready ray, it is also picked before any
+other ray of its class is picked twice. It then waits for at most one pick
+of each other ready ray of its class, plus the starvation turns (every 16th
+pick), the express picks that come first and the picks already in the
+scheduler's pipeline. A ray that joins the older class in a merge starts
+that count again, because it takes its place in the older class's rotation.
 
 Registers
 ---------
