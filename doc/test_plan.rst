@@ -577,6 +577,17 @@ the ring
 seven pushes that claim the half of a       ``cg_wide.cp_event.seven_push_refill``           wide_deep_stack
 TLAS refill
 ray request with a wide TLAS root           ``c_ray_wide_root``                              wide_blas_opaque
+oriented node, sL and sU of an axis both    ``cg_wide.cp_oriented.slopes_positive``          orient_mixed
+above zero
+oriented node, sL and sU of an axis both    ``cg_wide.cp_oriented.slopes_negative``          orient_mixed
+below zero
+oriented node, sL above zero and sU         ``cg_wide.cp_oriented.slopes_opposite``          orient_rotations
+below zero on one axis
+sL = +0 from its directed sum               ``cg_wide.cp_oriented.slope_pos_zero``           orient_planes
+sU = -0 from its directed sum               ``cg_wide.cp_oriented.slope_neg_zero``           orient_planes
+child of an oriented node entered           ``cg_wide.cp_oriented.child_entered``            orient_thin
+child of an oriented node rejected          ``cg_wide.cp_oriented.child_rejected``           orient_thin
+oriented node with valid mask 0x00          ``cg_wide.cp_oriented.no_valid_child``           orient_bad_nodes
 ==========================================  ===============================================  ==========================
 
 Motion records
@@ -635,6 +646,46 @@ the testbench.
   replayed (node fetch).
 - The express order of the scheduler full, with a BLAS entry or exit going to
   the age order (scheduler).
+- A merge of the oldest age class into the next one, once with a candidate
+  in each of the two classes, and once in the cycle of an age pick of the
+  merged class (scheduler).
+
+Scheduler unit test
+-------------------
+
+The scheduler unit test runs ``xrt_sched`` alone at 4, 16 and 256 slots. Its
+reference of the age order numbers every ray's class without wrapping,
+moves the class given to new rays on after every epoch of rays that take a
+slot, and moves the rays of the reused class into the next one when it does.
+Every age pick is checked against that reference. No ray of an older class
+that was ready before the pick may be passed over, and within a class the
+pick must be the slot that the rotation of the interface specification
+chooses. The wait of every ray from its push to its pick is checked in picks
+against the bounds of the interface specification (section Where requests
+meet), for express and age rays alike.
+
+Besides random traffic with and without backpressure, the express order and
+the starvation turns, the test has these phases for the age classes:
+
+- Long rays hold most slots across several whole rounds of the classes
+  while short rays cycle through the other slots, so the long rays are
+  merged again and again and gather in the oldest class. Every wait is
+  bounded and every age pick follows the reference.
+- The epoch moves on in the cycle of an age pick of the class that it
+  reuses. In further runs the merge meets a starvation turn for a merged
+  slot, the free of a merged slot and the push of a new ray.
+
+The module's own assertions run in every phase:
+
+- no slot is issued while it is not ready (``no_issue_unready``)
+- the live count of each class equals the number of slots that hold the
+  class (``live_matches_class``)
+- the class given to new rays holds exactly its first ray after the epoch
+  moves on (``new_class_empty``)
+- each candidate register names a ready slot of its own class
+  (``cand_in_class``), and no two registers name the same slot
+
+The test must hit the three merge cover points below.
 
 Coverage
 --------
@@ -694,6 +745,12 @@ Cover point                         Module            Event
 ``c_express_order_full``            xrt_sched         express order full, entries go to the age
                                                       order
 ``c_turn_over_express``             xrt_sched         starvation turn while express entries wait
+``c_age_merge``                     xrt_sched         the epoch moves on to a class that still holds
+                                                      rays, which join the next class
+``c_age_merge_two_candidates``      xrt_sched         merge with a candidate in each of the two
+                                                      classes
+``c_age_merge_pick``                xrt_sched         merge in the cycle of an age pick of the merged
+                                                      class
 ``c_fill_waits_for_b``              xrt_stack_slots   fill waits for its spill's write response
 ``c_spill_during_fill``             xrt_stack         spill and fill of one ray in flight together
 ``c_refill_dropped``                xrt_stack         background refill dropped at its landing

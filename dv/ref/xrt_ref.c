@@ -305,6 +305,45 @@ xf_t xrt_rcpx(float a)
   return xf_round(xf_sign(x), quotient, -60 - e2, sticky);
 }
 
+/* The sums of an oriented node take the zeros of IEEE 754. An exact
+   cancellation, or two zeros of opposite signs, gives +0 toward plus
+   infinity and -0 toward minus infinity, unlike xrt_xadd_directed. */
+xf_t xrt_xadd_toward(xf_t a, xf_t b, int up)
+{
+  if (xrt_xf_is_nan(a) || xrt_xf_is_nan(b))
+    return XF_QNAN;
+  if (xrt_xf_is_inf(a) && xrt_xf_is_inf(b))
+    return xf_sign(a) == xf_sign(b) ? a : XF_QNAN;
+  if (xrt_xf_is_inf(a))
+    return a;
+  if (xrt_xf_is_inf(b))
+    return b;
+  if (a == (b ^ ((xf_t)1 << 33)))
+    return xf_zero(!up);
+  if (xrt_xf_is_zero(a) && xrt_xf_is_zero(b))
+    return a;
+  if (xrt_xf_is_zero(a))
+    return b;
+  if (xrt_xf_is_zero(b))
+    return a;
+  return xf_add_finite(a, b, up ? XF_UP : XF_DOWN);
+}
+
+xf_t xrt_rcpx_xf(xf_t a)
+{
+  if (xrt_xf_is_nan(a))
+    return XF_QNAN;
+  if (xrt_xf_is_zero(a))
+    return xf_inf(xf_sign(a));
+  if (xrt_xf_is_inf(a))
+    return xf_zero(xf_sign(a));
+  uint32_t sig;
+  int e2;
+  xf_split(a, &sig, &e2);
+  u128 numerator = (u128)1 << 80;
+  return xf_round(xf_sign(a), numerator / sig, -80 - e2, (numerator % sig) != 0);
+}
+
 /* Same NaN and signed-zero rules as the hardware's min and max */
 static int xf_lt(xf_t a, xf_t b) { return xrt_xf_to_double(a) < xrt_xf_to_double(b); }
 static int xf_le(xf_t a, xf_t b) { return xrt_xf_to_double(a) <= xrt_xf_to_double(b); }
@@ -408,12 +447,12 @@ int xrt_intake_status(const xrt_ray_t *ray)
 static const xf_t XF_WIDEN_DOWN = ((xf_t)510 << 23) | 0x7FFFF0;  /* 1 - 2^-20 */
 static const xf_t XF_WIDEN_UP = ((xf_t)511 << 23) | 0x000008;    /* 1 + 2^-20 */
 
-static int slab64(const xrt_consts_t *c, const double lo[3], const double hi[3], float tmin,
-                  float t_best)
+static int slab64_ray(const double origin[3], const double dir[3], const double lo[3],
+                      const double hi[3], float tmin, float t_best)
 {
   double enter = tmin, leave = t_best;
   for (int a = 0; a < 3; a++) {
-    double o = c->origin[a], d = c->dir[a];
+    double o = origin[a], d = dir[a];
     if (d == 0.0) {
       if (o < lo[a] || o > hi[a])
         return 0;
@@ -428,6 +467,26 @@ static int slab64(const xrt_consts_t *c, const double lo[3], const double hi[3],
       leave = tf;
   }
   return enter <= leave;
+}
+
+static int slab64(const xrt_consts_t *c, const double lo[3], const double hi[3], float tmin,
+                  float t_best)
+{
+  double origin[3], dir[3];
+  for (int a = 0; a < 3; a++) {
+    origin[a] = c->origin[a];
+    dir[a] = c->dir[a];
+  }
+  return slab64_ray(origin, dir, lo, hi, tmin, t_best);
+}
+
+static int widened_compare(xf_t t_enter, xf_t t_exit, float tmin, float t_best, xf_t *enter_w,
+                           xf_t *exit_w)
+{
+  xf_t zero = xf_zero(0);
+  *enter_w = xrt_xmul(t_enter, xf_lt(zero, t_enter) ? XF_WIDEN_DOWN : XF_WIDEN_UP);
+  *exit_w = xrt_xmul(t_exit, xf_lt(zero, t_exit) ? XF_WIDEN_UP : XF_WIDEN_DOWN);
+  return xf_le(xf_max(*enter_w, xrt_x(tmin)), xf_min(*exit_w, xrt_x(t_best)));
 }
 
 /* Slab test on XF planes. lo64 and hi64 are the box of the float64 check. */
@@ -454,10 +513,8 @@ static int box_planes(const xrt_consts_t *c, const xf_t lo[3], const xf_t hi[3],
   xf_t t_enter = xf_max(xf_max(tn[0], tn[1]), tn[2]);
   xf_t t_exit = xf_min(xf_min(tf[0], tf[1]), tf[2]);
 
-  xf_t zero = xf_zero(0);
-  xf_t enter_w = xrt_xmul(t_enter, xf_lt(zero, t_enter) ? XF_WIDEN_DOWN : XF_WIDEN_UP);
-  xf_t exit_w = xrt_xmul(t_exit, xf_lt(zero, t_exit) ? XF_WIDEN_UP : XF_WIDEN_DOWN);
-  int entered = xf_le(xf_max(enter_w, xrt_x(tmin)), xf_min(exit_w, xrt_x(t_best)));
+  xf_t enter_w, exit_w;
+  int entered = widened_compare(t_enter, t_exit, tmin, t_best, &enter_w, &exit_w);
 
   if (self_check_error) {
     if (xrt_xf_is_nan(enter_w) || xrt_xf_is_nan(exit_w)) {
@@ -560,11 +617,10 @@ xf_t xrt_dequant(float origin, int e, int q, int up)
 /* Both terms are doubles, so the sum is the exact plane rounded once. */
 double xrt_plane64(float origin, int e, int q) { return (double)origin + ldexp(q, e); }
 
-int xrt_wide_box_test(const xrt_consts_t *c, const xrt_wide_t *node, int i, float tmin,
-                      float t_best, xf_t *t_enter, int *self_check_error)
+/* Planes of child i, and the exact planes rounded to float64 for the check */
+static void wide_planes(const xrt_wide_t *node, int i, xf_t lo[3], xf_t hi[3], double lo64[3],
+                        double hi64[3], int *self_check_error)
 {
-  xf_t lo[3], hi[3];
-  double lo64[3], hi64[3];
   for (int a = 0; a < 3; a++) {
     int e = node->exp[a], qlo = node->q[a][i], qhi = node->q[3 + a][i];
     lo[a] = xrt_dequant(node->origin[a], e, qlo, 0);
@@ -578,7 +634,156 @@ int xrt_wide_box_test(const xrt_consts_t *c, const xrt_wide_t *node, int i, floa
       (*self_check_error)++;
     }
   }
+}
+
+int xrt_wide_box_test(const xrt_consts_t *c, const xrt_wide_t *node, int i, float tmin,
+                      float t_best, xf_t *t_enter, int *self_check_error)
+{
+  if (node->flags & XRT_WIDE_ORIENTED) {
+    xrt_rotated_t rotated;
+    xrt_rotate(&rotated, node->rot, c->origin, c->dir);
+    return xrt_oriented_box_test(c, &rotated, node, i, tmin, t_best, t_enter, self_check_error);
+  }
+  xf_t lo[3], hi[3];
+  double lo64[3], hi64[3];
+  wide_planes(node, i, lo, hi, lo64, hi64, self_check_error);
   return box_planes(c, lo, hi, lo64, hi64, tmin, t_best, t_enter, self_check_error);
+}
+
+/* ORIENTED NODES */
+
+xf_t xrt_rot_entry(int16_t k)
+{
+  if (k == 0)
+    return xf_zero(0);
+  return xf_round(k < 0, (u128)(k < 0 ? -(int32_t)k : k), -14, 0);
+}
+
+/* 2^(e - 18) for the largest component in [2^e, 2^(e+1)), from the FP32
+   bits alone, or +0 for a zero vector */
+xf_t xrt_rot_bound(const float v[3])
+{
+  int found = 0, top = 0;
+  for (int j = 0; j < 3; j++) {
+    uint32_t bits = xrt_bits(v[j]) & 0x7FFFFFFFu;
+    if (bits == 0)
+      continue;
+    int exp = (int)(bits >> 23);
+    int e = exp ? exp - 127 : msb128(bits) - 149;
+    if (!found || e > top)
+      top = e;
+    found = 1;
+  }
+  if (!found)
+    return xf_zero(0);
+  return xf_pack(0, top - 18 + 511, 0);
+}
+
+static xf_t rotate_row(const int16_t row[3], const float v[3])
+{
+  xf_t p0 = xrt_xmul(xrt_rot_entry(row[0]), xrt_x(v[0]));
+  xf_t p1 = xrt_xmul(xrt_rot_entry(row[1]), xrt_x(v[1]));
+  xf_t p2 = xrt_xmul(xrt_rot_entry(row[2]), xrt_x(v[2]));
+  return xrt_xadd(xrt_xadd(p0, p1), p2);
+}
+
+void xrt_rotate(xrt_rotated_t *r, const int16_t rot[9], const float origin[3],
+                const float dir[3])
+{
+  xf_t sign = (xf_t)1 << 33;
+  r->origin_bound = xrt_rot_bound(origin);
+  r->dir_bound = xrt_rot_bound(dir);
+  for (int a = 0; a < 3; a++) {
+    r->origin[a] = rotate_row(&rot[3 * a], origin);
+    r->dir[a] = rotate_row(&rot[3 * a], dir);
+    r->lower_origin[a] = xrt_xadd_toward(r->origin[a], r->origin_bound, 1);
+    r->upper_origin[a] = xrt_xadd_toward(r->origin[a], r->origin_bound ^ sign, 0);
+    r->lower_slope[a] = xrt_xadd_toward(r->dir[a], r->dir_bound, 1);
+    r->upper_slope[a] = xrt_xadd_toward(r->dir[a], r->dir_bound ^ sign, 0);
+    r->lower_rcp[a] = xrt_rcpx_xf(r->lower_slope[a]);
+    r->upper_rcp[a] = xrt_rcpx_xf(r->upper_slope[a]);
+  }
+}
+
+/* Distance to one plane. A zero times an infinity counts as -inf for an
+   entry and +inf for an exit. */
+static xf_t plane_distance(xf_t plane, xf_t origin, xf_t rcp, int entry)
+{
+  xf_t offset = xrt_xsub(plane, origin);
+  if ((xrt_xf_is_zero(offset) && xrt_xf_is_inf(rcp)) ||
+      (xrt_xf_is_inf(offset) && xrt_xf_is_zero(rcp)))
+    return entry ? XF_NEG_INF : XF_POS_INF;
+  return xrt_xmul(offset, rcp);
+}
+
+int xrt_slab_roles(const xf_t lo[3], const xf_t hi[3], const xf_t lower_origin[3],
+                   const xf_t upper_origin[3], const xf_t lower_rcp[3], const xf_t upper_rcp[3],
+                   float tmin, float t_best, xf_t *t_enter_out, xf_t *t_exit_out)
+{
+  xf_t t_enter = XF_NEG_INF, t_exit = XF_POS_INF;
+  int entries = 0, exits = 0;
+  for (int a = 0; a < 3; a++) {
+    for (int upper = 0; upper < 2; upper++) {
+      xf_t rcp = upper ? upper_rcp[a] : lower_rcp[a];
+      int entry = upper ? xf_sign(rcp) : !xf_sign(rcp);
+      xf_t t = plane_distance(upper ? hi[a] : lo[a], upper ? upper_origin[a] : lower_origin[a],
+                              rcp, entry);
+      if (entry)
+        t_enter = entries++ ? xf_max(t_enter, t) : t;
+      else
+        t_exit = exits++ ? xf_min(t_exit, t) : t;
+    }
+  }
+  xf_t exit_w;
+  int entered = widened_compare(t_enter, t_exit, tmin, t_best, t_enter_out, &exit_w);
+  if (t_exit_out)
+    *t_exit_out = exit_w;
+  return entered;
+}
+
+/* The float64 test rotates the FP32 ray by the exact entries and takes no
+   margin. Its own roundings of R o and R d stay below 2^-50 of the largest
+   component, far inside the slack that Eo and Ed leave beyond the model's
+   rotation error (more than 15 x 2^-24 of that component), and the widening
+   covers its division, so any float64 entry that the model rejects is a
+   fault. */
+int xrt_oriented_box_test(const xrt_consts_t *c, const xrt_rotated_t *rotated,
+                          const xrt_wide_t *node, int i, float tmin, float t_best,
+                          xf_t *t_enter, int *self_check_error)
+{
+  xf_t lo[3], hi[3], t_exit;
+  double lo64[3], hi64[3];
+  wide_planes(node, i, lo, hi, lo64, hi64, self_check_error);
+  int entered = xrt_slab_roles(lo, hi, rotated->lower_origin, rotated->upper_origin,
+                               rotated->lower_rcp, rotated->upper_rcp, tmin, t_best, t_enter,
+                               &t_exit);
+  if (!self_check_error)
+    return entered;
+
+  if (xrt_xf_is_nan(*t_enter) || xrt_xf_is_nan(t_exit)) {
+    fprintf(stderr, "model: NaN on the oriented box path\n");
+    (*self_check_error)++;
+  }
+  double origin64[3], dir64[3];
+  for (int a = 0; a < 3; a++) {
+    const int16_t *row = &node->rot[3 * a];
+    origin64[a] = ldexp(row[0], -14) * c->origin[0] + ldexp(row[1], -14) * c->origin[1] +
+                  ldexp(row[2], -14) * c->origin[2];
+    dir64[a] = ldexp(row[0], -14) * c->dir[0] + ldexp(row[1], -14) * c->dir[1] +
+               ldexp(row[2], -14) * c->dir[2];
+  }
+  if (!entered && slab64_ray(origin64, dir64, lo64, hi64, tmin, t_best)) {
+    fprintf(stderr,
+            "model: float64 slab enters an oriented box the model rejects: o=(%a %a %a) "
+            "d=(%a %a %a) R=(%d %d %d %d %d %d %d %d %d) lo=(%a %a %a) hi=(%a %a %a) tmin=%a "
+            "tbest=%a\n",
+            c->origin[0], c->origin[1], c->origin[2], c->dir[0], c->dir[1], c->dir[2],
+            node->rot[0], node->rot[1], node->rot[2], node->rot[3], node->rot[4], node->rot[5],
+            node->rot[6], node->rot[7], node->rot[8], lo64[0], lo64[1], lo64[2], hi64[0], hi64[1],
+            hi64[2], tmin, t_best);
+    (*self_check_error)++;
+  }
+  return entered;
 }
 
 /* TRIANGLE TEST */
@@ -929,15 +1134,18 @@ static void note_planes(xrt_walk_t *w, const float lo[3], const float hi[3])
       w->plane_zero[signbit(c->dir[a]) ? 1 : 0]++;
 }
 
+/* The planes of an oriented node lie across the ray's axes, so they count
+   for no zero direction component. */
 static void note_wide_planes(xrt_walk_t *w, const xrt_wide_t *node, int i)
 {
   const xrt_consts_t *c = current(w);
+  int oriented = (node->flags & XRT_WIDE_ORIENTED) != 0;
   for (int a = 0; a < 3; a++) {
     int e = node->exp[a];
     xf_t lo = xrt_dequant(node->origin[a], e, node->q[a][i], 0);
     xf_t hi = xrt_dequant(node->origin[a], e, node->q[3 + a][i], 1);
     double lo64 = xrt_xf_to_double(lo), hi64 = xrt_xf_to_double(hi);
-    if (c->dir[a] == 0.0f && (c->origin[a] == lo64 || c->origin[a] == hi64))
+    if (!oriented && c->dir[a] == 0.0f && (c->origin[a] == lo64 || c->origin[a] == hi64))
       w->plane_zero[signbit(c->dir[a]) ? 1 : 0]++;
     if (e == -128)
       w->wide_events |= 1u << XRT_WIDE_EXP_MIN;
@@ -951,6 +1159,24 @@ static void note_wide_planes(xrt_walk_t *w, const xrt_wide_t *node, int i)
   }
 }
 
+static void note_slopes(xrt_walk_t *w, const xrt_rotated_t *rotated)
+{
+  xf_t zero = xf_zero(0);
+  for (int a = 0; a < 3; a++) {
+    xf_t lower = rotated->lower_slope[a], upper = rotated->upper_slope[a];
+    if (xf_lt(zero, lower) && xf_lt(zero, upper))
+      w->wide_events |= 1u << XRT_WIDE_SLOPES_POSITIVE;
+    if (xf_lt(lower, zero) && xf_lt(upper, zero))
+      w->wide_events |= 1u << XRT_WIDE_SLOPES_NEGATIVE;
+    if (xf_lt(zero, lower) && xf_lt(upper, zero))
+      w->wide_events |= 1u << XRT_WIDE_SLOPES_OPPOSITE;
+    if (lower == zero)
+      w->wide_events |= 1u << XRT_WIDE_SLOPE_POS_ZERO;
+    if (upper == (zero | (xf_t)1 << 33))
+      w->wide_events |= 1u << XRT_WIDE_SLOPE_NEG_ZERO;
+  }
+}
+
 /* Lanes of a wide node: a clear valid bit or a NaN or infinite origin
    enters nothing. */
 static void wide_box_tests(xrt_walk_t *w, uint32_t child[8], int entered[8], xf_t t_enter[8])
@@ -958,6 +1184,14 @@ static void wide_box_tests(xrt_walk_t *w, uint32_t child[8], int entered[8], xf_
   xrt_wide_t node;
   xrt_wide_read(&node, w->line_data);
   int origin_ok = xrt_wide_origin_ok(&node);
+  int oriented = (node.flags & XRT_WIDE_ORIENTED) != 0;
+  xrt_rotated_t rotated;
+  if (oriented) {
+    xrt_rotate(&rotated, node.rot, current(w)->origin, current(w)->dir);
+    note_slopes(w, &rotated);
+    if (node.valid == 0x00)
+      w->wide_events |= 1u << XRT_WIDE_ORIENTED_NONE;
+  }
   w->wide_nodes++;
   if (node.valid == 0x00)
     w->wide_events |= 1u << XRT_WIDE_VALID_NONE;
@@ -977,8 +1211,14 @@ static void wide_box_tests(xrt_walk_t *w, uint32_t child[8], int entered[8], xf_
       continue;
     w->box_tests++;
     note_wide_planes(w, &node, i);
-    entered[i] = xrt_wide_box_test(current(w), &node, i, w->ray.tmin, w->t_best, &t_enter[i],
-                                   &w->self_check_errors);
+    if (oriented) {
+      entered[i] = xrt_oriented_box_test(current(w), &rotated, &node, i, w->ray.tmin, w->t_best,
+                                         &t_enter[i], &w->self_check_errors);
+      w->wide_events |= 1u << (entered[i] ? XRT_WIDE_ORIENTED_ENTERED : XRT_WIDE_ORIENTED_REJECTED);
+    } else {
+      entered[i] = xrt_wide_box_test(current(w), &node, i, w->ray.tmin, w->t_best, &t_enter[i],
+                                     &w->self_check_errors);
+    }
     count += entered[i];
     for (int a = 0; a < 3; a++)
       if (node.q[a][i] > node.q[3 + a][i]) {

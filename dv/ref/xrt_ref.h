@@ -33,6 +33,8 @@ xf_t   xrt_xsub(xf_t a, xf_t b);
 xf_t   xrt_xmul(xf_t a, xf_t b);
 xf_t   xrt_rcpx(float a);
 xf_t   xrt_xadd_directed(xf_t a, xf_t b, int up);  /* toward +inf when up, else toward -inf */
+xf_t   xrt_xadd_toward(xf_t a, xf_t b, int up);    /* the same with the zeros of IEEE 754 */
+xf_t   xrt_rcpx_xf(xf_t a);
 double xrt_xf_to_double(xf_t a);  /* exact, every XF value fits a double */
 int    xrt_xf_is_nan(xf_t a);
 int    xrt_xf_is_inf(xf_t a);
@@ -95,6 +97,14 @@ enum {
   XRT_WIDE_BLAS_ROOT,
   XRT_WIDE_PUSH7_CROSS,      /* seven pushes across a half boundary */
   XRT_WIDE_PUSH7_REFILL,     /* seven pushes into the half of a TLAS refill */
+  XRT_WIDE_SLOPES_POSITIVE,  /* oriented node, sL and sU of an axis both above zero */
+  XRT_WIDE_SLOPES_NEGATIVE,  /* both below zero */
+  XRT_WIDE_SLOPES_OPPOSITE,  /* sL above zero, sU below */
+  XRT_WIDE_SLOPE_POS_ZERO,   /* sL = +0 */
+  XRT_WIDE_SLOPE_NEG_ZERO,   /* sU = -0 */
+  XRT_WIDE_ORIENTED_ENTERED,
+  XRT_WIDE_ORIENTED_REJECTED,
+  XRT_WIDE_ORIENTED_NONE,    /* oriented node with valid mask 0x00 */
   XRT_WIDE_EVENTS
 };
 enum { XRT_VISIT_BOX = 0, XRT_VISIT_TRI = 1, XRT_VISIT_XFORM = 2 };
@@ -162,6 +172,20 @@ typedef struct {
 void xrt_wide_read(xrt_wide_t *node, const uint8_t line[128]);
 void xrt_wide_write(const xrt_wide_t *node, uint8_t line[128]);  /* bytes 115-127 untouched */
 int  xrt_wide_origin_ok(const xrt_wide_t *node);
+
+/* Rotated ray of an oriented node, shared by its eight children */
+typedef struct {
+  xf_t origin[3], dir[3];                 /* o' and d' */
+  xf_t origin_bound, dir_bound;           /* Eo and Ed */
+  xf_t lower_origin[3], upper_origin[3];  /* oL and oU */
+  xf_t lower_slope[3], upper_slope[3];    /* sL and sU */
+  xf_t lower_rcp[3], upper_rcp[3];        /* rL and rU */
+} xrt_rotated_t;
+
+xf_t xrt_rot_entry(int16_t k);  /* k / 16384, exact */
+xf_t xrt_rot_bound(const float v[3]);
+void xrt_rotate(xrt_rotated_t *r, const int16_t rot[9], const float origin[3],
+                const float dir[3]);
 
 /* Dequantized plane X(origin) x+ (q x 2^e), rounded outward */
 xf_t   xrt_dequant(float origin, int e, int q, int up);
@@ -297,9 +321,22 @@ int xrt_box_test(const xrt_consts_t *c, const float lo[3], const float hi[3],
                  float tmin, float t_best, xf_t *t_enter, int *self_check_error);
 
 /* Box test of child i of a wide node with a finite origin and the valid bit
-   set, checked against a float64 slab test of the exact box. */
+   set, checked against a float64 slab test of the exact box. An oriented
+   node takes the oriented test and rotates the ray for this child alone. */
 int xrt_wide_box_test(const xrt_consts_t *c, const xrt_wide_t *node, int i, float tmin,
                       float t_best, xf_t *t_enter, int *self_check_error);
+
+/* Child i of an oriented node, checked against the float64 slab test of the
+   ray rotated by the stored R. */
+int xrt_oriented_box_test(const xrt_consts_t *c, const xrt_rotated_t *rotated,
+                          const xrt_wide_t *node, int i, float tmin, float t_best,
+                          xf_t *t_enter, int *self_check_error);
+
+/* Slab test with its own origin and reciprocal for each plane. The sign of
+   the reciprocal makes the plane an entry or an exit. t_exit may be NULL. */
+int xrt_slab_roles(const xf_t lo[3], const xf_t hi[3], const xf_t lower_origin[3],
+                   const xf_t upper_origin[3], const xf_t lower_rcp[3], const xf_t upper_rcp[3],
+                   float tmin, float t_best, xf_t *t_enter, xf_t *t_exit);
 
 /* Triangle test up to the hit decision. Returns 1 on a hit. */
 typedef struct {

@@ -1,6 +1,7 @@
 #include "xrt_scene.h"
 
 #include <fenv.h>
+#include <float.h>
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -920,6 +921,974 @@ static void test_stack_limit(void)
   test_spill_chain();
 }
 
+/* ORIENTED NODES */
+
+static const int16_t ROT_45[9] = {11585, 11585, 0, -11585, 11585, 0, 0, 0, 16384};
+static const int16_t ROT_IDENTITY[9] = {16384, 0, 0, 0, 16384, 0, 0, 0, 16384};
+static const xf_t XF_SIGN_BIT = (xf_t)1 << 33;
+
+static double xd(xf_t a) { return xrt_xf_to_double(a); }
+
+/* Exact bits of an FP32 value in XF, for comparing with FP32 arithmetic */
+static int same_xf(xf_t a, float b) { return a == xrt_x(b); }
+
+/* Child 0 of a node with the planes [lo, lo + q x 2^e] on each rotated axis */
+static void oriented_node(xrt_wide_t *node, const int16_t rot[9], const float lo[3],
+                          const int e[3], const int q[3])
+{
+  memset(node, 0, sizeof *node);
+  for (int a = 0; a < 3; a++) {
+    node->origin[a] = lo[a];
+    node->exp[a] = (int8_t)e[a];
+    node->q[3 + a][0] = (uint8_t)q[a];
+  }
+  node->valid = 1;
+  memcpy(node->rot, rot, sizeof node->rot);
+  node->flags = XRT_WIDE_ORIENTED;
+}
+
+static int oriented_test(const xrt_wide_t *node, int child, const float o[3], const float d[3],
+                         float tmin, float t_best, xf_t *t_enter, int *errors)
+{
+  xrt_consts_t c;
+  xrt_rotated_t rotated;
+  xrt_consts(&c, o, d);
+  xrt_rotate(&rotated, node->rot, o, d);
+  return xrt_oriented_box_test(&c, &rotated, node, child, tmin, t_best, t_enter, errors);
+}
+
+/* Float64 slab test of the ray rotated by the exact entries, written apart
+   from the model's own check */
+static int slab_rotated64(const int16_t rot[9], const float o[3], const float d[3],
+                          const double lo[3], const double hi[3], float tmin, float t_best)
+{
+  double enter = tmin, leave = t_best;
+  for (int a = 0; a < 3; a++) {
+    double r0 = rot[3 * a] / 16384.0, r1 = rot[3 * a + 1] / 16384.0, r2 = rot[3 * a + 2] / 16384.0;
+    double origin = r0 * o[0] + r1 * o[1] + r2 * o[2];
+    double dir = r0 * d[0] + r1 * d[1] + r2 * d[2];
+    if (dir == 0) {
+      if (origin < lo[a] || origin > hi[a])
+        return 0;
+      continue;
+    }
+    double near = dir > 0 ? lo[a] : hi[a], far = dir > 0 ? hi[a] : lo[a];
+    enter = fmax(enter, (near - origin) / dir);
+    leave = fmin(leave, (far - origin) / dir);
+  }
+  return enter <= leave;
+}
+
+static float rot_row_float(const int16_t row[3], const float v[3])
+{
+  float p0 = (float)(ldexp(row[0], -14) * v[0]);
+  float p1 = (float)(ldexp(row[1], -14) * v[1]);
+  float p2 = (float)(ldexp(row[2], -14) * v[2]);
+  return (p0 + p1) + p2;
+}
+
+static void random_rotation(uint64_t *rng, int16_t rot[9])
+{
+  double q[4], norm = 0;
+  for (int k = 0; k < 4; k++) {
+    q[k] = xrt_unit(rng) - 0.5;
+    norm += q[k] * q[k];
+  }
+  norm = sqrt(norm);
+  double w = q[0] / norm, x = q[1] / norm, y = q[2] / norm, z = q[3] / norm;
+  double m[9] = {1 - 2 * (y * y + z * z), 2 * (x * y - w * z),     2 * (x * z + w * y),
+                 2 * (x * y + w * z),     1 - 2 * (x * x + z * z), 2 * (y * z - w * x),
+                 2 * (x * z - w * y),     2 * (y * z + w * x),     1 - 2 * (x * x + y * y)};
+  for (int k = 0; k < 9; k++) {
+    long value = lround(m[k] * 16384);
+    rot[k] = (int16_t)(value > 32767 ? 32767 : value < -32768 ? -32768 : value);
+  }
+}
+
+/* R of one of six kinds: rotation, random entries, signed permutation, the
+   45 degree turn, singular, zero */
+static int random_matrix(uint64_t *rng, int16_t rot[9])
+{
+  int kind = (int)(xrt_rand(rng) % 6);
+  memset(rot, 0, 9 * sizeof rot[0]);
+  switch (kind) {
+  case 0:
+    random_rotation(rng, rot);
+    break;
+  case 1:
+    for (int k = 0; k < 9; k++)
+      rot[k] = (int16_t)xrt_rand(rng);
+    break;
+  case 2: {
+    int first = (int)(xrt_rand(rng) % 3), shift = 1 + (int)(xrt_rand(rng) % 2);
+    for (int a = 0; a < 3; a++)
+      rot[3 * a + (first + a * shift) % 3] = (xrt_rand(rng) & 1) ? 16384 : -16384;
+    break;
+  }
+  case 3:
+    memcpy(rot, ROT_45, sizeof ROT_45);
+    break;
+  case 4:
+    random_rotation(rng, rot);
+    memcpy(&rot[3 * (xrt_rand(rng) % 3)], &rot[3 * (xrt_rand(rng) % 3)], 3 * sizeof rot[0]);
+    if (xrt_rand(rng) & 1)
+      memset(&rot[3 * (xrt_rand(rng) % 3)], 0, 3 * sizeof rot[0]);
+    break;
+  default:
+    break;
+  }
+  return kind;
+}
+
+/* A component of magnitude 2^lo_exp to 2^hi_exp, or a zero of either sign */
+static float random_component(uint64_t *rng, int lo_exp, int hi_exp, int zero_chance)
+{
+  if ((int)(xrt_rand(rng) % 100) < zero_chance)
+    return (xrt_rand(rng) & 1) ? -0.0f : 0.0f;
+  float value = ldexpf((float)(1.0 + xrt_unit(rng)),
+                       lo_exp + (int)(xrt_rand(rng) % (uint32_t)(hi_exp - lo_exp + 1)));
+  return (xrt_rand(rng) & 1) ? -value : value;
+}
+
+/* XF reciprocal against its two neighbours by exact products: q must be the
+   nearest XF number to 1/x, ties to the even significand. */
+static int rcp_nearest(xf_t x, xf_t q)
+{
+  double xv = fabs(xd(x)), qv = fabs(xd(q));
+  int e;
+  double f = frexp(qv, &e);
+  double ulp = ldexp(1, e - 24);
+  double below = f == 0.5 ? qv - ulp / 2 : qv - ulp, above = qv + ulp;
+  double error = fabs(1 - xv * qv);
+  double error_below = fabs(1 - xv * below), error_above = fabs(1 - xv * above);
+  int even = ((uint32_t)ldexp(f, 24) & 1) == 0;
+  if ((x ^ q) & XF_SIGN_BIT)
+    return 0;
+  if (error > error_below || error > error_above)
+    return 0;
+  if ((error == error_below || error == error_above) && !even)
+    return 0;
+  return 1;
+}
+
+static void test_oriented_arithmetic(void)
+{
+  /* entries convert exactly, over the whole range */
+  CHECK(xd(xrt_rot_entry((int16_t)0x8000)) == -2.0, "entry 0x8000 is -2");
+  CHECK(xd(xrt_rot_entry(0x7FFF)) == 2.0 - 0x1p-14, "entry 0x7FFF is 2 - 2^-14");
+  CHECK(xrt_rot_entry(0) == 0, "entry 0 is +0");
+  CHECK(xd(xrt_rot_entry(-1)) == -0x1p-14, "entry -1 is -2^-14");
+  CHECK(xd(xrt_rot_entry(11585)) == 11585 / 16384.0, "entry 11585");
+  for (int k = -32768; k < 32768; k++)
+    if (xd(xrt_rot_entry((int16_t)k)) != k / 16384.0) {
+      CHECK(0, "entry %d converts to %a", k, xd(xrt_rot_entry((int16_t)k)));
+      break;
+    }
+
+  /* bounds from the exponent of the largest component */
+  float unit_x[3] = {1, 0, 0}, zeros[3] = {-0.0f, 0.0f, -0.0f}, mixed[3] = {3, -5, 1};
+  float tiny[3] = {xrt_f32(1), 0, -0.0f}, sub[3] = {0, xrt_f32(0x00400000), xrt_f32(3)};
+  float big[3] = {-FLT_MAX, 1, 0};
+  CHECK(xd(xrt_rot_bound(unit_x)) == 0x1p-18, "bound of (1, 0, 0) is 2^-18");
+  CHECK(xrt_rot_bound(zeros) == 0, "bound of a zero vector is +0, whatever the signs");
+  CHECK(xd(xrt_rot_bound(mixed)) == 0x1p-16, "bound of (3, -5, 1): 5 is in [2^2, 2^3), so 2^-16");
+  CHECK(xd(xrt_rot_bound(tiny)) == 0x1p-167, "bound of 2^-149 is 2^-167");
+  CHECK(xd(xrt_rot_bound(sub)) == 0x1p-145, "subnormal 2^-127 counts by its leading one, 2^-145");
+  CHECK(xd(xrt_rot_bound(big)) == 0x1p109, "bound of FLT_MAX is 2^(127 - 18)");
+  uint64_t rng = 2718;
+  for (int n = 0; n < 200000; n++) {
+    float v[3];
+    for (int j = 0; j < 3; j++)
+      v[j] = random_component(&rng, -149, 127, 20);
+    double largest = fmax(fabs(v[0]), fmax(fabs(v[1]), fabs(v[2])));
+    int e;
+    frexp(largest, &e);
+    double expect = largest == 0 ? 0 : ldexp(1, e - 1 - 18);
+    if (xd(xrt_rot_bound(v)) != expect || signbit(xd(xrt_rot_bound(v)))) {
+      CHECK(0, "bound of (%a %a %a) is %a, %a expected", v[0], v[1], v[2], xd(xrt_rot_bound(v)),
+            expect);
+      break;
+    }
+  }
+
+  /* IEEE zeros of the directed sums, and the dequantization sums unchanged */
+  xf_t pos_zero = 0, neg_zero = XF_SIGN_BIT, one = xrt_x(1.0f);
+  CHECK(xrt_xadd_toward(pos_zero, neg_zero, 1) == pos_zero, "+0 + -0 toward plus infinity is +0");
+  CHECK(xrt_xadd_toward(pos_zero, neg_zero, 0) == neg_zero, "+0 + -0 toward minus infinity is -0");
+  CHECK(xrt_xadd_toward(neg_zero, neg_zero, 1) == neg_zero, "-0 + -0 keeps -0 in both directions");
+  CHECK(xrt_xadd_toward(pos_zero, pos_zero, 0) == pos_zero, "+0 + +0 keeps +0 in both directions");
+  CHECK(xrt_xadd_toward(one, one ^ XF_SIGN_BIT, 1) == pos_zero, "1 - 1 toward plus infinity is +0");
+  CHECK(xrt_xadd_toward(one, one ^ XF_SIGN_BIT, 0) == neg_zero, "1 - 1 toward minus infinity is -0");
+  CHECK(xrt_xadd_directed(one, one ^ XF_SIGN_BIT, 0) == pos_zero,
+        "the dequantization adder still gives +0 toward minus infinity");
+  CHECK(xd(xrt_xadd_toward(one, xrt_x(0x1p-30f), 1)) == 1 + 0x1p-23, "1 + 2^-30 up");
+  CHECK(xd(xrt_xadd_toward(one, xrt_x(0x1p-30f), 0)) == 1, "1 + 2^-30 down");
+  CHECK(xd(xrt_xadd_toward(one ^ XF_SIGN_BIT, xrt_x(-0x1p-30f), 0)) == -1 - 0x1p-23,
+        "-1 - 2^-30 down");
+  CHECK(xd(xrt_xadd_toward(xrt_x(0x1p100f), xrt_x(-0x1p-100f), 0)) == 0x1p100 - 0x1p76,
+        "2^100 - 2^-100 down, past the 100-bit alignment");
+  long compared = 0;
+  for (int n = 0; n < 1000000; n++) {
+    float a = random_normal(&rng, 60, 190), b = random_normal(&rng, 60, 190);
+    if (n % 4 == 0)
+      b = -a;
+    if (n % 8 == 1)
+      b = xrt_f32(xrt_bits(a) ^ 0x80000001u);
+    if (n % 64 == 2)
+      a = (n & 64) ? -0.0f : 0.0f;
+    if (n % 64 == 3)
+      b = (n & 128) ? -0.0f : 0.0f;
+    for (int up = 0; up < 2; up++) {
+      float expect = directed_sum(a, b, up);
+      if (expect != 0 && (fabsf(expect) < 0x1p-126f || isinf(expect)))
+        continue;
+      xf_t sum = xrt_xadd_toward(xrt_x(a), xrt_x(b), up);
+      if (!same_xf(sum, expect)) {
+        CHECK(0, "directed sum %a + %a %s: %a, %a expected", a, b, up ? "up" : "down", xd(sum),
+              expect);
+        n = 1000000;
+        break;
+      }
+      compared++;
+    }
+  }
+  CHECK(compared > 1900000, "directed sums: only %ld compared", compared);
+
+  /* reciprocal of an XF value */
+  CHECK(xrt_rcpx_xf(pos_zero) == XF_POS_INF && xrt_rcpx_xf(neg_zero) == XF_NEG_INF, "1/+-0");
+  CHECK(xrt_rcpx_xf(XF_POS_INF) == pos_zero && xrt_rcpx_xf(XF_NEG_INF) == neg_zero, "1/+-inf");
+  CHECK(xrt_rcpx_xf(XF_QNAN) == XF_QNAN, "1/NaN");
+  CHECK(xd(xrt_rcpx_xf(xrt_x(0x1p-18f))) == 0x1p18, "1/2^-18");
+  xf_t top = ((xf_t)1022 << 23), low = ((xf_t)1 << 23);
+  CHECK(xd(xrt_rcpx_xf(low)) == 0x1p510, "1/2^-510 is 2^510");
+  CHECK(xrt_rcpx_xf(top) == pos_zero && xrt_rcpx_xf(top | XF_SIGN_BIT) == neg_zero,
+        "1/2^511 is below 2^-510, a zero of its sign");
+  CHECK(xd(xrt_rcpx_xf(((xf_t)1021 << 23))) == 0x1p-510, "1/2^510 is 2^-510");
+  for (int n = 0; n < 1000000; n++) {
+    xf_t x = ((xf_t)(xrt_rand(&rng) & 1) << 33) | ((xf_t)(11 + xrt_rand(&rng) % 1000) << 23) |
+             (xrt_rand(&rng) & 0x7FFFFF);
+    if (n % 16 == 0)
+      x &= ~(xf_t)0x7FFFFF;
+    if (n % 16 == 1)
+      x |= 0x7FFFFF;
+    xf_t q = xrt_rcpx_xf(x);
+    if (!rcp_nearest(x, q)) {
+      CHECK(0, "rcpx of %a gives %a", xd(x), xd(q));
+      break;
+    }
+    float f = random_normal(&rng, 1, 254);
+    if (xrt_rcpx_xf(xrt_x(f)) != xrt_rcpx(f)) {
+      CHECK(0, "rcpx of X(%a) differs from the per-ray reciprocal", f);
+      break;
+    }
+  }
+
+  /* rotation and directed sums against FP32 arithmetic, where every value
+     stays in the FP32 normal range and both keep 24 bits */
+  long rotations = 0;
+  for (int n = 0; n < 300000; n++) {
+    int16_t rot[9];
+    random_matrix(&rng, rot);
+    float o[3], d[3];
+    for (int j = 0; j < 3; j++) {
+      o[j] = random_component(&rng, -40, 40, 15);
+      d[j] = random_component(&rng, -40, 40, 15);
+    }
+    if (n % 4 == 0) {
+      memcpy(rot, ROT_45, sizeof ROT_45);
+      d[1] = d[0];
+      o[1] = (n & 4) ? o[0] : -o[0];
+    }
+    xrt_rotated_t r;
+    xrt_rotate(&r, rot, o, d);
+    float origin_bound = xrt_f(r.origin_bound), dir_bound = xrt_f(r.dir_bound);
+    int ok = 1;
+    for (int a = 0; a < 3 && ok; a++) {
+      float ro = rot_row_float(&rot[3 * a], o), rd = rot_row_float(&rot[3 * a], d);
+      float lower_origin = directed_sum(ro, origin_bound, 1);
+      float upper_origin = directed_sum(ro, -origin_bound, 0);
+      float lower_slope = directed_sum(rd, dir_bound, 1);
+      float upper_slope = directed_sum(rd, -dir_bound, 0);
+      float values[6] = {ro, rd, lower_origin, upper_origin, lower_slope, upper_slope};
+      int in_range = 1;
+      for (int k = 0; k < 6; k++)
+        in_range &= values[k] == 0 || (fabsf(values[k]) >= 0x1p-126f && !isinf(values[k]));
+      if (!in_range || fabsf(lower_slope) < 0x1p-120f || fabsf(upper_slope) < 0x1p-120f)
+        continue;
+      ok = same_xf(r.origin[a], ro) && same_xf(r.dir[a], rd) &&
+           same_xf(r.lower_origin[a], lower_origin) && same_xf(r.upper_origin[a], upper_origin) &&
+           same_xf(r.lower_slope[a], lower_slope) && same_xf(r.upper_slope[a], upper_slope) &&
+           same_xf(r.lower_rcp[a], 1.0f / lower_slope) &&
+           same_xf(r.upper_rcp[a], 1.0f / upper_slope);
+      if (!ok)
+        CHECK(0, "rotation axis %d of o=(%a %a %a) d=(%a %a %a) R row (%d %d %d): o' %a/%a "
+              "d' %a/%a sL %a/%a sU %a/%a", a, o[0], o[1], o[2], d[0], d[1], d[2],
+              rot[3 * a], rot[3 * a + 1], rot[3 * a + 2], xd(r.origin[a]), ro, xd(r.dir[a]), rd,
+              xd(r.lower_slope[a]), lower_slope, xd(r.upper_slope[a]), upper_slope);
+      rotations++;
+    }
+    if (!ok)
+      break;
+  }
+  CHECK(rotations > 500000, "rotation: only %ld axes compared", rotations);
+
+  /* the oriented slab with oL = oU = X(o) and rL = rU = r is today's test */
+  long same = 0;
+  for (int n = 0; n < 300000; n++) {
+    float o[3], d[3], lo[3], hi[3];
+    for (int j = 0; j < 3; j++) {
+      o[j] = random_component(&rng, -4, 4, 10);
+      d[j] = random_component(&rng, -20, 4, 15);
+      lo[j] = random_component(&rng, -4, 4, 10);
+      hi[j] = (n % 8 == 0) ? lo[j] : random_component(&rng, -4, 4, 10);
+      if (n % 3 && lo[j] > hi[j]) {
+        float swap = lo[j];
+        lo[j] = hi[j];
+        hi[j] = swap;
+      }
+      if (n % 16 == 5)
+        o[j] = lo[j];
+    }
+    float tmin = (n % 4) ? 0.0f : (float)xrt_unit(&rng);
+    float t_best = (n % 2) ? INFINITY : (float)(10 * xrt_unit(&rng));
+    xrt_consts_t c;
+    xrt_consts(&c, o, d);
+    xf_t t_axis, t_roles, lo_x[3], hi_x[3], origin_x[3];
+    for (int a = 0; a < 3; a++) {
+      lo_x[a] = xrt_x(lo[a]);
+      hi_x[a] = xrt_x(hi[a]);
+      origin_x[a] = xrt_x(o[a]);
+    }
+    int axis = xrt_box_test(&c, lo, hi, tmin, t_best, &t_axis, NULL);
+    int roles = xrt_slab_roles(lo_x, hi_x, origin_x, origin_x, c.rcp, c.rcp, tmin, t_best,
+                               &t_roles, NULL);
+    if (axis != roles || t_axis != t_roles) {
+      CHECK(0, "roles with one origin and one reciprocal differ from the box test: o=(%a %a %a) "
+            "d=(%a %a %a)", o[0], o[1], o[2], d[0], d[1], d[2]);
+      break;
+    }
+    same++;
+  }
+  CHECK(same == 300000, "axis-aligned special case: %ld of 300000 equal", same);
+}
+
+/* Thin slab far along a ray whose rotated component is exactly zero */
+static void test_oriented_thin(void)
+{
+  int errors = 0;
+  xf_t t_enter;
+  xrt_wide_t node;
+  xrt_rotated_t r;
+
+  /* the 45 degree turn: (R d)[1] = 0 and d'[1] is +0 by the exact
+     cancellation, so both slopes come from Ed alone */
+  float o45[3] = {3, 3, 0}, d45[3] = {1, 1, 0};
+  xrt_rotate(&r, ROT_45, o45, d45);
+  CHECK(r.dir[1] == 0 && r.origin[1] == 0, "45 degrees: d'[1] and o'[1] are +0, exact cancellations");
+  CHECK(xd(r.dir_bound) == 0x1p-18 && xd(r.lower_slope[1]) == 0x1p-18 &&
+            xd(r.upper_slope[1]) == -0x1p-18,
+        "45 degrees: Ed = 2^-18, sL = 2^-18 and sU = -2^-18 on axis 1");
+  CHECK(!(r.lower_rcp[1] & XF_SIGN_BIT) && (r.upper_rcp[1] & XF_SIGN_BIT),
+        "45 degrees: rL > 0 makes the lower plane an entry, rU < 0 the upper plane too");
+  CHECK(r.dir[2] == 0 && xd(r.lower_slope[2]) == 0x1p-18 && xd(r.upper_slope[2]) == -0x1p-18,
+        "45 degrees: d_z = 0 gives axis 2 the same two entries");
+  float lo45[3] = {1e6f, -0x1p-20f, -1};
+  int e45[3] = {0, -20, 0}, q45[3] = {1, 2, 2};
+  oriented_node(&node, ROT_45, lo45, e45, q45);
+  CHECK(oriented_test(&node, 0, o45, d45, 0, INFINITY, &t_enter, &errors) &&
+            xd(t_enter) > 7.07e5 && xd(t_enter) < 7.08e5,
+        "45 degrees: the slab |y'| <= 2^-20 holds the ray for every t, so the box at "
+        "x' = 1e6 is entered at t = (1e6 - 4.24) / 1.414, t_enter %a", xd(t_enter));
+  CHECK(!oriented_test(&node, 0, o45, d45, 0, 7e5f, &t_enter, &errors),
+        "45 degrees: t_best = 7e5 lies before the entry at 7.07e5 less 2^-19 of it, rejected");
+
+  /* three terms: exact zero, nonzero after the nearest-even roundings */
+  int16_t rot[9] = {16384, 0, 0, 11585, 11585, -11585, 0, 0, 0};
+  float d[3] = {1, 0, 0}, o[3] = {0, 0, 0};
+  int found = 0;
+  for (int k = 1; k < (1 << 22) && !found; k += 7919) {
+    d[1] = ldexpf((float)k, -23);
+    d[2] = d[0] + d[1];
+    double exact = ldexp(11585, -14) * d[0] + ldexp(11585, -14) * d[1] -
+                   ldexp(11585, -14) * d[2];
+    xrt_rotate(&r, rot, o, d);
+    found = exact == 0 && !xrt_xf_is_zero(r.dir[1]);
+  }
+  CHECK(found, "a direction with (R d)[1] = 0 and d'[1] nonzero exists");
+  if (found) {
+    xrt_consts_t c;
+    xrt_consts(&c, o, d);
+    xf_t one_rcp = xrt_rcpx_xf(r.dir[1]);
+    xf_t naive_exit = xrt_xmul(xrt_x(0x1p-20f), one_rcp);
+    if (one_rcp & XF_SIGN_BIT)
+      naive_exit = xrt_xmul(xrt_x(-0x1p-20f), one_rcp);
+    CHECK(fabs(xd(r.dir[1])) <= 0x1p-22 && xd(naive_exit) < 1e6,
+          "d'[1] = %a: one reciprocal of d' would leave the slab at t = %a, before the box",
+          xd(r.dir[1]), xd(naive_exit));
+    CHECK(xd(r.lower_slope[1]) > 0 && xd(r.upper_slope[1]) < 0,
+          "|d'[1]| < Ed = 2^-18 gives sL > 0 > sU, two entries and no exit on axis 1");
+    float lo[3] = {1e6f, -0x1p-20f, -4};
+    int e[3] = {0, -20, 0}, q[3] = {1, 2, 8};
+    oriented_node(&node, rot, lo, e, q);
+    CHECK(oriented_test(&node, 0, o, d, 0, INFINITY, &t_enter, &errors),
+          "three-term zero: the exact ray stays at y' = 0, so the box at x' = 1e6 is entered");
+
+    /* the slab [2^-20, 2^-19] beside y' = 0, with x' open from t = 0 */
+    lo[0] = -1;
+    q[0] = 255;
+    lo[1] = 0x1p-20f;
+    q[1] = 1;
+    oriented_node(&node, rot, lo, e, q);
+    CHECK(oriented_test(&node, 0, o, d, 0, INFINITY, &t_enter, &errors) && xd(t_enter) > 0.24 &&
+              xd(t_enter) < 0.26,
+          "three-term zero: the slab beside y' = 0 has two entries and no exit on axis 1, the "
+          "later one 2^-20 / sL with sL near Ed = 2^-18, so t_enter %a is near 0.25",
+          xd(t_enter));
+    CHECK(!oriented_test(&node, 0, o, d, 0, 0.2f, &t_enter, &errors),
+          "three-term zero: t_best = 0.2 ends the ray before that entry, rejected");
+  }
+  CHECK(errors == 0, "thin slabs: %d float64 self-check errors", errors);
+}
+
+static void test_oriented_directed(void)
+{
+  int errors = 0;
+  xf_t t_enter;
+  xrt_wide_t node;
+
+  /* origin on a rotated plane: o = (1, 1, 0) turns to x' = 23170 / 16384
+     exactly, the box [x', x' + 1] holds the origin */
+  float on_plane[3] = {1, 1, 0}, away[3] = {-1, -1, 0}, along[3] = {1, -1, 0}, into[3] = {1, 1, 0};
+  float lo_plane[3] = {23170 / 16384.0f, -4, -1};
+  int e1[3] = {0, 0, 0}, q1[3] = {1, 8, 2};
+  oriented_node(&node, ROT_45, lo_plane, e1, q1);
+  CHECK(oriented_test(&node, 0, on_plane, away, 0, INFINITY, &t_enter, &errors) &&
+            xd(t_enter) <= 0,
+        "origin on the lower plane moving away: inside at t = 0, entered at t_enter %a <= 0",
+        xd(t_enter));
+  CHECK(oriented_test(&node, 0, on_plane, into, 0, INFINITY, &t_enter, &errors),
+        "origin on the lower plane moving in: entered");
+  CHECK(oriented_test(&node, 0, on_plane, along, 0, INFINITY, &t_enter, &errors),
+        "origin on the lower plane, d'[0] = 0 exactly: the plane counts as inside, entered");
+  float lo_upper[3] = {23170 / 16384.0f - 1, -4, -1};
+  oriented_node(&node, ROT_45, lo_upper, e1, q1);
+  CHECK(oriented_test(&node, 0, on_plane, into, 0, INFINITY, &t_enter, &errors),
+        "origin on the upper plane moving out: inside at t = 0, entered");
+  float off[3] = {0.5f, 0.5f, 0};
+  oriented_node(&node, ROT_45, lo_plane, e1, q1);
+  CHECK(!oriented_test(&node, 0, off, away, 0, INFINITY, &t_enter, &errors),
+        "origin 0.7 below the lower plane (Eo = 2^-19) moving away: rejected");
+  CHECK(!oriented_test(&node, 0, off, along, 0, INFINITY, &t_enter, &errors),
+        "origin 0.7 below the lower plane, parallel to it: rejected, the lower plane is an entry "
+        "at (0.7 - Eo) / Ed, about 1.9e5, but axis 1 leaves the box at t = 4 / 1.414");
+
+  /* t_best = +inf: a box behind the ray */
+  float behind[3] = {-10, -4, -1};
+  int q_behind[3] = {2, 8, 2};
+  oriented_node(&node, ROT_45, behind, e1, q_behind);
+  CHECK(!oriented_test(&node, 0, on_plane, into, 0, INFINITY, &t_enter, &errors),
+        "t_best = +inf: a box behind the origin is rejected, its exits on axis 0 are negative");
+
+  /* zero R: every point turns to 0, Eo and Ed alone give the slopes */
+  int16_t zero_rot[9] = {0};
+  float o0[3] = {0, 0, 0}, dx[3] = {1, 0, 0};
+  float lo_zero[3] = {-1, -1, -1}, lo_one[3] = {1, 1, 1};
+  int q_two[3] = {2, 2, 2}, q_one[3] = {1, 1, 1};
+  oriented_node(&node, zero_rot, lo_zero, e1, q_two);
+  CHECK(oriented_test(&node, 0, o0, dx, 0, 1000, &t_enter, &errors),
+        "zero R: the box [-1, 1] holds R x = 0 for every t, entered");
+  oriented_node(&node, zero_rot, lo_one, e1, q_one);
+  int entered = oriented_test(&node, 0, o0, dx, 0, INFINITY, &t_enter, &errors);
+  CHECK(entered && xd(t_enter) == 0x1p18 - 0x1p-2,
+        "zero R, box [1, 2]: six entries, the largest (1 - 0) x 2^18, no exit, so with "
+        "t_best = +inf it is entered at 2^18 (1 - 2^-20), t_enter %a", xd(t_enter));
+  CHECK(!oriented_test(&node, 0, o0, dx, 0, 1000, &t_enter, &errors),
+        "zero R, box [1, 2], t_best = 1000: entry at 2^18 lies beyond, rejected");
+
+  /* singular R: every row (1, 0, 0), the ray turns to (t, t, t) */
+  int16_t rank_one[9] = {16384, 0, 0, 16384, 0, 0, 16384, 0, 0};
+  float o_line[3] = {0, 5, 7};
+  float lo_diag[3] = {10, 10, 10}, lo_apart[3] = {10, 20, 10};
+  oriented_node(&node, rank_one, lo_diag, e1, q_one);
+  entered = oriented_test(&node, 0, o_line, dx, 0, INFINITY, &t_enter, &errors);
+  CHECK(entered && xd(t_enter) <= 10 && xd(t_enter) > 10 * (1 - 0x1p-15),
+        "rank-one R: (t, t, t) enters [10, 11]^3 at 10, less the margins, t_enter %a",
+        xd(t_enter));
+  oriented_node(&node, rank_one, lo_apart, e1, q_one);
+  CHECK(!oriented_test(&node, 0, o_line, dx, 0, INFINITY, &t_enter, &errors),
+        "rank-one R: (t, t, t) needs t >= 20 on axis 1 and t <= 11 on axis 0, rejected");
+
+  /* entries -2 and 2 - 2^-14: x' = -2 x, y' = (2 - 2^-14) y,
+     z' = (2 - 2^-14) x - 2 y */
+  int16_t extreme[9] = {(int16_t)0x8000, 0, 0, 0, 0x7FFF, 0, 0x7FFF, (int16_t)0x8000, 0};
+  float o_ext[3] = {1, 1, 1}, d_ext[3] = {1, 0, 0};
+  xrt_rotated_t r;
+  xrt_rotate(&r, extreme, o_ext, d_ext);
+  CHECK(xd(r.origin[0]) == -2 && xd(r.origin[1]) == 2 - 0x1p-14 && xd(r.origin[2]) == -0x1p-14,
+        "R with -2 and 2 - 2^-14: o' = (-2, 2 - 2^-14, -2^-14), every step exact");
+  CHECK(xd(r.dir[0]) == -2 && r.dir[1] == 0 && xd(r.dir[2]) == 2 - 0x1p-14,
+        "R with -2 and 2 - 2^-14: d' = (-2, +0, 2 - 2^-14)");
+  /* at t = 1 the exact point is (-4, 2 - 2^-14, 2 - 2^-13) */
+  float lo_ext[3] = {-4.25f, 1.75f, 1.75f}, far_ext[3] = {-4.25f, 1.75f, 40};
+  int e_ext[3] = {-2, -2, -2}, q_ext[3] = {2, 2, 2};
+  oriented_node(&node, extreme, lo_ext, e_ext, q_ext);
+  CHECK(oriented_test(&node, 0, o_ext, d_ext, 0, INFINITY, &t_enter, &errors),
+        "R with -2 and 2 - 2^-14: the box around the point at t = 1 is entered");
+  oriented_node(&node, extreme, far_ext, e_ext, q_ext);
+  CHECK(!oriented_test(&node, 0, o_ext, d_ext, 0, INFINITY, &t_enter, &errors),
+        "R with -2 and 2 - 2^-14: z' reaches 40 at t = 20, x' is then -42, rejected");
+
+  /* subnormal direction: the ray point is 2^-149 t (0.707, -0.707, 0) */
+  float o_sub[3] = {0, 0, 0}, d_sub[3] = {xrt_f32(1), 0, 0};
+  float lo_sub[3] = {0.5f, -1, -1};
+  int e_half[3] = {-1, -1, 0}, q_sub[3] = {1, 1, 2};
+  oriented_node(&node, ROT_45, lo_sub, e_half, q_sub);
+  entered = oriented_test(&node, 0, o_sub, d_sub, 0, INFINITY, &t_enter, &errors);
+  CHECK(entered && xd(t_enter) > 0x1p148 && xd(t_enter) < 0x1p150,
+        "d = (2^-149, 0, 0): the box [0.5, 1] x [-1, -0.5] is reached near t = 2^149, t_enter %a",
+        xd(t_enter));
+  /* subnormal origin components: Eo = 2^-158 */
+  float o_tiny[3] = {xrt_f32(3), 0, -xrt_f32(0x200)}, lo_tiny[3] = {0.5f, -1, -1};
+  int q_tiny[3] = {1, 1, 1};
+  xrt_rotate(&r, ROT_45, o_tiny, dx);
+  CHECK(xd(r.origin_bound) == 0x1p-158 && xd(r.origin[2]) == -0x1p-140,
+        "subnormal origin, largest component 2^-140: Eo = 2^-158, z' = -2^-140");
+  oriented_node(&node, ROT_45, lo_tiny, e_half, q_tiny);
+  entered = oriented_test(&node, 0, o_tiny, dx, 0, INFINITY, &t_enter, &errors);
+  CHECK(entered && xd(t_enter) > 0.7 && xd(t_enter) < 0.71,
+        "subnormal origin: x' = 0.707 t reaches 0.5 at t = 0.707 with z' = -2^-140 inside "
+        "[-1, 0], t_enter %a", xd(t_enter));
+  /* huge direction: d'[0] = 1.414 FLT_MAX, past FP32 and inside XF */
+  float o_big[3] = {0, 0, 0}, d_big[3] = {FLT_MAX, FLT_MAX, 0};
+  float lo_big[3] = {0x1p127f, -1, -1};
+  int e_big[3] = {125, 0, 0}, q_big[3] = {16, 2, 2};
+  xrt_rotate(&r, ROT_45, o_big, d_big);
+  CHECK(xd(r.dir[0]) > 0x1p128 && r.dir[1] == 0, "huge direction: d'[0] > 2^128, d'[1] = +0");
+  oriented_node(&node, ROT_45, lo_big, e_big, q_big);
+  entered = oriented_test(&node, 0, o_big, d_big, 0, INFINITY, &t_enter, &errors);
+  CHECK(entered && xd(t_enter) > 0.3 && xd(t_enter) < 0.4,
+        "huge direction: x' = 1.414 FLT_MAX t reaches 2^127 at t = 0.353, t_enter %a",
+        xd(t_enter));
+
+  CHECK(errors == 0, "directed oriented checks: %d float64 self-check errors", errors);
+}
+
+/* Rays from about 1e6 away through boxes 1e-3 wide, and the same boxes moved
+   100 off the ray. Near t = 1 the oriented test loosens each slab by about
+   2 (Eo + t Ed) = 8 at most (Eo = Ed = 2), so the moved boxes are rejected. */
+static void test_oriented_far(void)
+{
+  uint64_t rng = 1414;
+  int errors = 0, hit = 0, missed = 0;
+  for (int n = 0; n < 2000; n++) {
+    int16_t rot[9];
+    random_rotation(&rng, rot);
+    float o[3], d[3];
+    for (int j = 0; j < 3; j++) {
+      float target = (float)(20 * xrt_unit(&rng) - 10);
+      o[j] = (float)((xrt_rand(&rng) & 1 ? 1 : -1) * (6e5 + 4e5 * xrt_unit(&rng)));
+      d[j] = target - o[j];
+    }
+    double point[3], turned_dir[3], center[3];
+    for (int a = 0; a < 3; a++) {
+      point[a] = 0;
+      turned_dir[a] = 0;
+      for (int j = 0; j < 3; j++) {
+        point[a] += rot[3 * a + j] / 16384.0 * ((double)o[j] + d[j]);
+        turned_dir[a] += rot[3 * a + j] / 16384.0 * d[j];
+      }
+    }
+    /* a unit vector across the rotated direction */
+    int k = 0;
+    for (int a = 1; a < 3; a++)
+      if (fabs(turned_dir[a]) < fabs(turned_dir[k]))
+        k = a;
+    double axis[3] = {0, 0, 0}, across[3];
+    axis[k] = 1;
+    across[0] = turned_dir[1] * axis[2] - turned_dir[2] * axis[1];
+    across[1] = turned_dir[2] * axis[0] - turned_dir[0] * axis[2];
+    across[2] = turned_dir[0] * axis[1] - turned_dir[1] * axis[0];
+    double length = sqrt(across[0] * across[0] + across[1] * across[1] + across[2] * across[2]);
+
+    for (int moved = 0; moved < 2; moved++) {
+      float lo[3];
+      int e[3] = {-17, -17, -17}, q[3];
+      for (int a = 0; a < 3; a++) {
+        center[a] = point[a] + (moved ? 100 * across[a] / length : 0);
+        lo[a] = nextafterf((float)(center[a] - 5e-4), -INFINITY);
+        q[a] = (int)ceil((center[a] + 5e-4 - lo[a]) * 0x1p17);
+      }
+      xrt_wide_t node;
+      oriented_node(&node, rot, lo, e, q);
+      xf_t t_enter;
+      int entered = oriented_test(&node, 0, o, d, 0, INFINITY, &t_enter, &errors);
+      if (!moved && !entered) {
+        CHECK(0, "far origin %d: the ray passes the middle of the 1e-3 box at t = 1, rejected",
+              n);
+        n = 2000;
+        break;
+      }
+      if (moved && entered) {
+        CHECK(0, "far origin %d: the box 100 off the ray is entered at %a", n, xd(t_enter));
+        n = 2000;
+        break;
+      }
+      hit += !moved;
+      missed += moved;
+    }
+  }
+  CHECK(hit == 2000 && missed == 2000 && errors == 0,
+        "far origins: %d of 2000 boxes entered, %d of 2000 moved boxes rejected, %d self-check "
+        "errors", hit, missed, errors);
+}
+
+/* Random oriented nodes, with children placed around the exact rotated ray
+   (thin ones among them) and random ones: every child that the float64 slab
+   test of the rotated ray enters must be entered. */
+static void test_oriented_random(void)
+{
+  static const int origin_scales[6] = {-140, -30, 0, 8, 20, 60};
+  static const int dir_scales[5] = {-140, -20, 0, 20, 100};
+  uint64_t rng = 1618;
+  long tested = 0, entered64 = 0, thin64 = 0, entered_model = 0;
+  int errors = 0, failed = 0;
+  for (int n = 0; n < 8000 && !failed; n++) {
+    int16_t rot[9];
+    random_matrix(&rng, rot);
+    int scale_o = origin_scales[xrt_rand(&rng) % 6], scale_d = dir_scales[xrt_rand(&rng) % 5];
+    float o[3], d[3];
+    for (int j = 0; j < 3; j++) {
+      o[j] = random_component(&rng, scale_o - 4, scale_o, 15);
+      d[j] = random_component(&rng, scale_d - 6, scale_d, 20);
+    }
+    if (d[0] == 0 && d[1] == 0 && d[2] == 0)
+      d[2] = ldexpf(1, scale_d);
+    if (n % 4 == 0) {
+      memcpy(rot, ROT_45, sizeof ROT_45);
+      d[1] = d[0];
+    }
+    /* a rotated component near zero, with its rounding error as large as
+       itself, and children far along the ray */
+    int far_out = 0;
+    for (int a = 0; a < 3 && n % 4 == 1; a++)
+      if (rot[3 * a + 2] != 0 && d[0] != 0) {
+        d[2] = (float)(-(rot[3 * a] * (double)d[0] + rot[3 * a + 1] * (double)d[1]) /
+                       rot[3 * a + 2]);
+        far_out = 8 + (int)(xrt_rand(&rng) % 8);
+        break;
+      }
+    double time_scale = ldexp(1, scale_o - scale_d);
+    float tmin = (n % 5 == 0) ? (float)fmin(xrt_unit(&rng) * time_scale, 1e30) : 0.0f;
+    float t_best = (n % 3) ? INFINITY : (float)fmin(4 * xrt_unit(&rng) * time_scale, 1e38);
+    if (t_best < tmin)
+      t_best = tmin;
+
+    double turned_origin[3], turned_dir[3];
+    for (int a = 0; a < 3; a++) {
+      double r0 = rot[3 * a] / 16384.0, r1 = rot[3 * a + 1] / 16384.0, r2 = rot[3 * a + 2] / 16384.0;
+      turned_origin[a] = r0 * o[0] + r1 * o[1] + r2 * o[2];
+      turned_dir[a] = r0 * d[0] + r1 * d[1] + r2 * d[2];
+    }
+    double t0 = (n % 7 == 0) ? 0 : xrt_unit(&rng) * ldexp(time_scale, (int)(xrt_rand(&rng) % 9) - 4 + far_out);
+    int thin = xrt_rand(&rng) % 3;
+
+    /* grid of each axis around the ray near t0 */
+    xrt_wide_t node;
+    memset(&node, 0, sizeof node);
+    memcpy(node.rot, rot, sizeof node.rot);
+    node.flags = XRT_WIDE_ORIENTED;
+    node.valid = (uint8_t)(xrt_rand(&rng) | 1);
+    double step[3];
+    for (int a = 0; a < 3; a++) {
+      double at = turned_origin[a] + t0 * turned_dir[a];
+      double size = fmax(fmax(fabs(at), fabs(turned_origin[a])), fabs(2 * t0 * turned_dir[a]));
+      if (size == 0)
+        size = 0x1p-100;
+      double span = ldexp(size, thin == 2 ? -20 : thin == 1 ? -8 : 1);
+      int e = (int)ceil(log2(span / 255));
+      e = e < -128 ? -128 : e > 127 ? 127 : e;
+      node.exp[a] = (int8_t)e;
+      node.origin[a] = (float)(at - 128 * ldexp(1, e));
+      step[a] = ldexp(1, e);
+    }
+    if (!xrt_wide_origin_ok(&node))
+      continue;
+    for (int i = 0; i < 8; i++) {
+      int around = xrt_rand(&rng) % 4 != 0;
+      double t_child = t0 * (i % 2 ? 1 : 0.5 + xrt_unit(&rng));
+      for (int a = 0; a < 3; a++) {
+        int qlo, qhi;
+        if (around) {
+          double at = turned_origin[a] + t_child * turned_dir[a];
+          double place = (at - node.origin[a]) / step[a];
+          int pad = (int)(xrt_rand(&rng) % 3);
+          double low = floor(place) - pad, high = ceil(place) + pad;
+          qlo = low < 0 ? 0 : low > 255 ? 255 : (int)low;
+          qhi = high < 0 ? 0 : high > 255 ? 255 : (int)high;
+        } else {
+          qlo = (int)(xrt_rand(&rng) % 256);
+          qhi = (int)(xrt_rand(&rng) % 256);
+        }
+        node.q[a][i] = (uint8_t)qlo;
+        node.q[3 + a][i] = (uint8_t)qhi;
+      }
+    }
+
+    xrt_consts_t c;
+    xrt_rotated_t rotated;
+    xrt_consts(&c, o, d);
+    xrt_rotate(&rotated, node.rot, o, d);
+    for (int i = 0; i < 8; i++) {
+      if (!(node.valid & (1u << i)))
+        continue;
+      double lo64[3], hi64[3];
+      int width = 0;
+      for (int a = 0; a < 3; a++) {
+        lo64[a] = (double)node.origin[a] + ldexp(node.q[a][i], node.exp[a]);
+        hi64[a] = (double)node.origin[a] + ldexp(node.q[3 + a][i], node.exp[a]);
+        width = width > node.q[3 + a][i] - node.q[a][i] ? width : node.q[3 + a][i] - node.q[a][i];
+      }
+      int expect = slab_rotated64(rot, o, d, lo64, hi64, tmin, t_best);
+      xf_t t_enter;
+      int entered = xrt_oriented_box_test(&c, &rotated, &node, i, tmin, t_best, &t_enter, &errors);
+      tested++;
+      entered64 += expect;
+      entered_model += entered;
+      thin64 += expect && thin == 2;
+      if (expect && !entered) {
+        CHECK(0, "random oriented node %d child %d: the float64 test enters, the model rejects: "
+              "o=(%a %a %a) d=(%a %a %a) R=(%d %d %d %d %d %d %d %d %d) tmin=%a t_best=%a",
+              n, i, o[0], o[1], o[2], d[0], d[1], d[2], rot[0], rot[1], rot[2], rot[3], rot[4],
+              rot[5], rot[6], rot[7], rot[8], tmin, t_best);
+        failed = 1;
+        break;
+      }
+    }
+  }
+  printf("oriented random: %ld children, %ld entered by float64 (%ld thin), %ld by the model\n",
+         tested, entered64, thin64, entered_model);
+  CHECK(errors == 0, "random oriented nodes: %d model self-check errors", errors);
+  CHECK(tested > 30000 && entered64 > tested / 4 && thin64 > 2000,
+        "random oriented nodes: %ld children, %ld entered by float64, %ld of them thin", tested,
+        entered64, thin64);
+}
+
+/* Axis-aligned node whose grid holds the ray's first stretch. Half of the
+   children are placed around a point of the ray, the others at random. */
+static void random_wide(uint64_t *rng, xrt_wide_t *node, const float o[3], const float d[3])
+{
+  memset(node, 0, sizeof *node);
+  double largest = fmax(fabs(d[0]), fmax(fabs(d[1]), fabs(d[2])));
+  for (int a = 0; a < 3; a++) {
+    node->exp[a] = (int8_t)(-12 + (int)(xrt_rand(rng) % 10));
+    node->origin[a] = (float)(o[a] - xrt_unit(rng) * ldexp(255, node->exp[a]));
+  }
+  node->valid = (uint8_t)xrt_rand(rng);
+  for (int i = 0; i < 8; i++) {
+    double t = xrt_unit(rng) * ldexp(128, node->exp[xrt_rand(rng) % 3]) / largest;
+    int around = xrt_rand(rng) & 1;
+    for (int a = 0; a < 3; a++) {
+      double step = ldexp(1, node->exp[a]);
+      double place = (o[a] + t * d[a] - node->origin[a]) / step;
+      int pad = (int)(xrt_rand(rng) % 3);
+      double low = floor(place) - pad, high = ceil(place) + pad;
+      int qlo = low < 0 ? 0 : low > 255 ? 255 : (int)low;
+      int qhi = high < 0 ? 0 : high > 255 ? 255 : (int)high;
+      if (!around) {
+        qlo = (int)(xrt_rand(rng) % 256);
+        qhi = (int)(xrt_rand(rng) % 256);
+        if (qlo > qhi && xrt_rand(rng) % 4) {
+          int swap = qlo;
+          qlo = qhi;
+          qhi = swap;
+        }
+      }
+      node->q[a][i] = (uint8_t)qlo;
+      node->q[3 + a][i] = (uint8_t)qhi;
+    }
+  }
+}
+
+/* Identity R with the flag set, and rotations in the bytes of a node whose
+   flag is clear */
+static void test_oriented_flag(void)
+{
+  uint64_t rng = 577;
+  long same = 0, contained = 0, axis_entered = 0, differ = 0;
+  int errors = 0;
+  for (int n = 0; n < 40000; n++) {
+    xrt_wide_t plain, rotated_bytes, identity;
+    float o[3], d[3];
+    for (int j = 0; j < 3; j++) {
+      o[j] = (float)(xrt_unit(&rng) * 0.8 - 0.4);
+      d[j] = random_component(&rng, -8, 0, 10);
+    }
+    if (d[0] == 0 && d[1] == 0 && d[2] == 0)
+      d[0] = 1;
+    random_wide(&rng, &plain, o, d);
+    float t_best = (n % 2) ? INFINITY : (float)xrt_unit(&rng);
+    xrt_consts_t c;
+    xrt_consts(&c, o, d);
+
+    /* bytes 96-127 of a flag-clear node, written and read as a line */
+    uint8_t line[128];
+    rotated_bytes = plain;
+    for (int k = 0; k < 9; k++)
+      rotated_bytes.rot[k] = (int16_t)xrt_rand(&rng);
+    rotated_bytes.flags = (uint8_t)(xrt_rand(&rng) & 0xFE);
+    xrt_wide_write(&rotated_bytes, line);
+    for (int k = 115; k < 128; k++)
+      line[k] = (uint8_t)xrt_rand(&rng);
+    xrt_wide_read(&rotated_bytes, line);
+
+    identity = plain;
+    memcpy(identity.rot, ROT_IDENTITY, sizeof identity.rot);
+    identity.flags = (uint8_t)(XRT_WIDE_ORIENTED | (xrt_rand(&rng) & 0xFE));
+
+    for (int i = 0; i < 8; i++) {
+      if (!(plain.valid & (1u << i)))
+        continue;
+      xf_t t_plain, t_bytes, t_identity;
+      int entered_plain = xrt_wide_box_test(&c, &plain, i, 0, t_best, &t_plain, &errors);
+      int entered_bytes = xrt_wide_box_test(&c, &rotated_bytes, i, 0, t_best, &t_bytes, &errors);
+      int entered_identity = xrt_wide_box_test(&c, &identity, i, 0, t_best, &t_identity, &errors);
+      if (entered_plain != entered_bytes || t_plain != t_bytes) {
+        CHECK(0, "flag clear with R %d %d %d ... and byte 114 = 0x%02x: result differs from the "
+              "axis-aligned node", rotated_bytes.rot[0], rotated_bytes.rot[1],
+              rotated_bytes.rot[2], rotated_bytes.flags);
+        n = 40000;
+        break;
+      }
+      same++;
+      axis_entered += entered_plain;
+      if (entered_plain && !entered_identity) {
+        CHECK(0, "identity R rejects a child that the axis-aligned test enters: o=(%a %a %a) "
+              "d=(%a %a %a) child %d", o[0], o[1], o[2], d[0], d[1], d[2], i);
+        n = 40000;
+        break;
+      }
+      contained += entered_plain;
+      differ += entered_plain != entered_identity;
+    }
+  }
+  printf("oriented flag: %ld children equal with the flag clear, %ld of %ld axis-aligned entries "
+         "also entered with identity R, %ld more entered with it\n",
+         same, contained, axis_entered, differ);
+  CHECK(same > 100000 && axis_entered > 10000 && errors == 0,
+        "flag checks: %ld children, %ld entered, %d self-check errors", same, axis_entered, errors);
+
+  /* identity R away from the box boundaries: the same outcome */
+  float o[3] = {0.25f, 0.5f, -0.5f}, toward[3] = {1, 0.125f, 0.25f}, aside[3] = {0, 1, 0};
+  float lo[3] = {2, 0, -1};
+  int e[3] = {0, 0, 0}, q[3] = {2, 2, 2};
+  xrt_wide_t node;
+  oriented_node(&node, ROT_IDENTITY, lo, e, q);
+  xrt_wide_t plain = node;
+  plain.flags = 0;
+  xrt_consts_t c;
+  xrt_consts(&c, o, toward);
+  xf_t t_identity, t_plain;
+  CHECK(xrt_wide_box_test(&c, &node, 0, 0, INFINITY, &t_identity, &errors) &&
+            xrt_wide_box_test(&c, &plain, 0, 0, INFINITY, &t_plain, &errors) &&
+            xd(t_identity) <= xd(t_plain) && xd(t_plain) - xd(t_identity) < 0x1p-14,
+        "identity R: the ray toward [2, 4] enters at 1.75 both ways, the oriented entry %a at "
+        "most 2^-14 earlier than %a", xd(t_identity), xd(t_plain));
+  xrt_consts(&c, o, aside);
+  CHECK(!xrt_wide_box_test(&c, &node, 0, 0, INFINITY, &t_identity, &errors) &&
+            !xrt_wide_box_test(&c, &plain, 0, 0, INFINITY, &t_plain, &errors),
+        "identity R: a ray parallel to x at x = 0.25, outside [2, 4], is rejected both ways");
+  CHECK(errors == 0, "identity R: %d self-check errors", errors);
+}
+
+/* Walk over one oriented node whose children are procedural leaves */
+static int node_line_read(void *context, uint32_t line, uint8_t data[128])
+{
+  if (line == 1)
+    memcpy(data, context, 128);
+  else
+    memset(data, 0, 128);
+  return 0;
+}
+
+static uint32_t oriented_walk(const xrt_wide_t *node, const float o[3], const float d[3],
+                              int *errors)
+{
+  static xrt_walk_t w;
+  uint8_t line[128];
+  memset(line, 0, sizeof line);
+  xrt_wide_write(node, line);
+  xrt_env_t env = {0};
+  env.read_line = node_line_read;
+  env.context = line;
+  env.window_lines = 4;
+  env.visit_limit = 100;
+  env.stack_limit = XRT_STACK_SPEC;
+  env.shader_cmd = XRT_CMD_IGNORE;
+  xrt_ray_t ray = {{o[0], o[1], o[2]}, {d[0], d[1], d[2]}, 0, INFINITY, 0, 0, 0xFF,
+                   XRT_NODE_WIDE | 1, 9};
+  xrt_resp_t final;
+  xrt_walk_ray(&w, &env, &ray, 1, NULL, 0, &final);
+  *errors += w.self_check_errors;
+  return w.wide_events;
+}
+
+static void test_oriented_events(void)
+{
+  const uint32_t oriented_bits =
+      1u << XRT_WIDE_SLOPES_POSITIVE | 1u << XRT_WIDE_SLOPES_NEGATIVE |
+      1u << XRT_WIDE_SLOPES_OPPOSITE | 1u << XRT_WIDE_SLOPE_POS_ZERO |
+      1u << XRT_WIDE_SLOPE_NEG_ZERO | 1u << XRT_WIDE_ORIENTED_ENTERED |
+      1u << XRT_WIDE_ORIENTED_REJECTED | 1u << XRT_WIDE_ORIENTED_NONE;
+  int errors = 0;
+  xrt_wide_t node;
+  float lo[3] = {1e6f, -0x1p-20f, -1};
+  int e[3] = {0, -20, 0}, q[3] = {1, 2, 2};
+  oriented_node(&node, ROT_45, lo, e, q);
+  node.valid = 0x03;
+  node.origin[0] = -1e6f;  /* child 1 behind the ray */
+  node.exp[0] = 13;
+  node.q[0][0] = 244;
+  node.q[3][0] = 245;
+  node.q[0][1] = 0;
+  node.q[3][1] = 1;
+  node.q[4][1] = 2;
+  node.q[5][1] = 2;
+  for (int i = 0; i < 8; i++)
+    node.ref[i] = (2u << 30) | (uint32_t)i;
+  float o[3] = {3, 3, 0}, d[3] = {1, 1, 0}, back[3] = {-1, -1, 0};
+  uint32_t events = oriented_walk(&node, o, d, &errors) & oriented_bits;
+  uint32_t expect = 1u << XRT_WIDE_SLOPES_POSITIVE | 1u << XRT_WIDE_SLOPES_OPPOSITE |
+                    1u << XRT_WIDE_ORIENTED_ENTERED | 1u << XRT_WIDE_ORIENTED_REJECTED;
+  CHECK(events == expect,
+        "walk events, 45 degrees, d = (1, 1, 0): d'[0] = 1.414 gives two positive slopes, "
+        "axes 1 and 2 opposite ones, child 0 entered and child 1 behind rejected: 0x%x, 0x%x "
+        "expected", events, expect);
+  events = oriented_walk(&node, o, back, &errors) & oriented_bits;
+  CHECK(events & (1u << XRT_WIDE_SLOPES_NEGATIVE), "walk events, d = (-1, -1, 0): two negative slopes");
+
+  int16_t flip_z[9] = {16384, 0, 0, 0, 16384, 0, 0, 0, -16384};
+  float tilt[3] = {1, 0, 0x1p-18f};
+  memcpy(node.rot, flip_z, sizeof flip_z);
+  events = oriented_walk(&node, o, tilt, &errors) & oriented_bits;
+  CHECK(events & (1u << XRT_WIDE_SLOPE_POS_ZERO),
+        "walk events, d'[2] = -2^-18 = -Ed: sL = +0 from the cancellation toward plus infinity");
+  memcpy(node.rot, ROT_IDENTITY, sizeof ROT_IDENTITY);
+  events = oriented_walk(&node, o, tilt, &errors) & oriented_bits;
+  CHECK(events & (1u << XRT_WIDE_SLOPE_NEG_ZERO),
+        "walk events, d'[2] = 2^-18 = Ed: sU = -0 from the cancellation toward minus infinity");
+  node.valid = 0;
+  events = oriented_walk(&node, o, d, &errors) & oriented_bits;
+  CHECK(events & (1u << XRT_WIDE_ORIENTED_NONE), "walk events: oriented node with valid mask 0x00");
+  CHECK(!(events & (1u << XRT_WIDE_ORIENTED_ENTERED | 1u << XRT_WIDE_ORIENTED_REJECTED)),
+        "walk events: no child tested under valid mask 0x00");
+  node.valid = 0x03;
+  node.flags = 0;
+  events = oriented_walk(&node, o, d, &errors) & oriented_bits;
+  CHECK(events == 0, "walk events: a node with the flag clear reports no oriented event, 0x%x",
+        events);
+  CHECK(errors == 0, "walk events: %d self-check errors", errors);
+}
+
 /* CASES */
 
 static uint64_t hash_bytes(uint64_t hash, const void *data, size_t size)
@@ -1098,7 +2067,9 @@ static void run_case(const char *path)
     static const char *names[XRT_WIDE_EVENTS] = {
         "exp_min", "exp_max", "valid_none", "valid_all", "origin_nan", "origin_inf", "lo_moved",
         "hi_moved", "inverted_entered", "fp32_parent", "wide_parent", "tlas_root", "blas_root",
-        "push7_cross", "push7_refill"};
+        "push7_cross", "push7_refill", "slopes_positive", "slopes_negative", "slopes_opposite",
+        "slope_pos_zero", "slope_neg_zero", "oriented_entered", "oriented_rejected",
+        "oriented_none"};
     printf("%-24s wide children entered:", path);
     for (int n = 0; n <= 8; n++)
       if (stats.wide_entered & (1u << n))
@@ -1141,6 +2112,14 @@ int main(int argc, char **argv)
   test_turn_scene();
   test_mirror_scene();
   printf("motion records and ray time: %s\n", failures ? "FAILED" : "ok");
+  test_oriented_arithmetic();
+  test_oriented_thin();
+  test_oriented_directed();
+  test_oriented_far();
+  test_oriented_random();
+  test_oriented_flag();
+  test_oriented_events();
+  printf("oriented nodes: %s\n", failures ? "FAILED" : "ok");
   for (int i = 1; i < argc; i++)
     run_case(argv[i]);
   printf("%s\n", failures ? "reference model self-test FAILED" : "reference model self-test passed");

@@ -71,13 +71,21 @@ module tb_cover
     EV_MOTION_BAD_M1         = 53,
     EV_MOTION_TIME_NEG_ZERO  = 54,
     EV_MOTION_TIME_ONE       = 55,
-    EV_MOTION_CACHED         = 56,  // from here on sampled by this module
-    EV_MOTION_MEETS_HALF     = 57,
-    EV_MOTION_MEETS_LINE     = 58,
-    EV_MOTION_READ_ERROR     = 59
+    EV_ORIENTED_SLOPES_POS   = 56,
+    EV_ORIENTED_SLOPES_NEG   = 57,
+    EV_ORIENTED_SLOPES_OPP   = 58,
+    EV_ORIENTED_SLOPE_POS_0  = 59,
+    EV_ORIENTED_SLOPE_NEG_0  = 60,
+    EV_ORIENTED_ENTERED      = 61,
+    EV_ORIENTED_REJECTED     = 62,
+    EV_ORIENTED_NONE_VALID   = 63,
+    EV_MOTION_CACHED         = 64,  // from here on sampled by this module
+    EV_MOTION_MEETS_HALF     = 65,
+    EV_MOTION_MEETS_LINE     = 66,
+    EV_MOTION_READ_ERROR     = 67
   } event_e;
 
-  localparam int EVENTS = 56;  // bits reported by the DPI side
+  localparam int EVENTS = 64;  // bits reported by the DPI side, the whole word
 
   covergroup cg_model with function sample (int event_index);
     cp_event: coverpoint event_index {
@@ -141,6 +149,16 @@ module tb_cover
       bins blas_root = {EV_WIDE_BLAS_ROOT};
       bins seven_push_cross = {EV_WIDE_PUSH7_CROSS};
       bins seven_push_refill = {EV_WIDE_PUSH7_REFILL};
+    }
+    cp_oriented: coverpoint event_index {
+      bins slopes_positive = {EV_ORIENTED_SLOPES_POS};
+      bins slopes_negative = {EV_ORIENTED_SLOPES_NEG};
+      bins slopes_opposite = {EV_ORIENTED_SLOPES_OPP};
+      bins slope_pos_zero = {EV_ORIENTED_SLOPE_POS_0};
+      bins slope_neg_zero = {EV_ORIENTED_SLOPE_NEG_0};
+      bins child_entered = {EV_ORIENTED_ENTERED};
+      bins child_rejected = {EV_ORIENTED_REJECTED};
+      bins no_valid_child = {EV_ORIENTED_NONE_VALID};
     }
   endgroup
 
@@ -240,7 +258,7 @@ module tb_cover
     for (int k = 0; k < EVENTS; k++)
       if (bits[k]) begin
         if (k < EV_WIDE_ENTERED_0) model_cov.sample(k);
-        else if (k < EV_MOTION_ENTERED) wide_cov.sample(k);
+        else if (k < EV_MOTION_ENTERED || k >= EV_ORIENTED_SLOPES_POS) wide_cov.sample(k);
         else motion_cov.sample(k);
       end
   endfunction

@@ -69,13 +69,21 @@ enum {
   COVER_WINDOW_NEAR_ERROR,
   /* 26 is sampled by the testbench itself */
   COVER_WIDE_ENTERED_0 = 27,  /* nine bits, a wide node entered 0 to 8 children */
-  COVER_WIDE_EVENT_0 = 36,    /* XRT_WIDE_* events, 15 bits */
+  COVER_WIDE_EVENT_0 = 36,    /* XRT_WIDE_* events up to XRT_WIDE_PUSH7_REFILL, 15 bits */
   COVER_MOTION_ENTERED = 51,
   COVER_MOTION_BAD_INTERPOLATED,
   COVER_MOTION_BAD_M1,
   COVER_MOTION_TIME_NEG_ZERO,
-  COVER_MOTION_TIME_ONE
+  COVER_MOTION_TIME_ONE,
+  COVER_ORIENTED_0 = 56  /* XRT_WIDE_SLOPES_POSITIVE and the seven after it, up to bit 63 */
 };
+
+/* The oriented events fill the 64-bit word of tb_cover_take. Another event
+   needs a second word and a second call in the testbench. */
+_Static_assert(COVER_WIDE_EVENT_0 + XRT_WIDE_SLOPES_POSITIVE == COVER_MOTION_ENTERED,
+               "wide events overlap the motion events");
+_Static_assert(COVER_ORIENTED_0 + XRT_WIDE_EVENTS - XRT_WIDE_SLOPES_POSITIVE <= 64,
+               "oriented events past bit 63");
 
 /* Stack errors delivered to a slot whose ray has not yet given its final response */
 #define MAX_SLOT_ERRORS 8
@@ -405,7 +413,8 @@ static uint64_t walk_cover(const xrt_walk_t *walk, const xrt_resp_t *final)
       cover |= 1ull << (COVER_WIDE_ENTERED_0 + n);
   for (int k = 0; k < XRT_WIDE_EVENTS; k++)
     if (walk->wide_events & (1u << k))
-      cover |= 1ull << (COVER_WIDE_EVENT_0 + k);
+      cover |= 1ull << (k < XRT_WIDE_SLOPES_POSITIVE ? COVER_WIDE_EVENT_0 + k
+                                                      : COVER_ORIENTED_0 + k - XRT_WIDE_SLOPES_POSITIVE);
   return cover;
 }
 
