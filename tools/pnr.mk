@@ -93,7 +93,8 @@ GATE_CELLS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) $(ASAP7_DI
 GATE_PACKAGES = rtl/xrt_fp_pkg.sv rtl/xrt_pkg.sv
 GATE_CASE ?= ancestor_loop
 GATE_TIMEOUT ?= 7200
-POPPY_GATE = $(POPPY) sim -nospecify --timescale 1ns/1ps --threads 2 --build-threads 2 \
+# Arguments: top module and seed
+gate_sim = $(FOUR_STATE_SIM) $(GATE_DIR) $(1) $(2) -nospecify --threads 2 --build-threads 2 \
 	$(GATE_PACKAGES) -f rtl/xrt_macros_sim.f $(GATE_NETLIST) $(foreach f,$(GATE_CELLS),-v $(f))
 
 .PHONY: gate-netlist gate-test gate-reset
@@ -113,8 +114,8 @@ gate-test: $(GATE_NETLIST)
 	$(MAKE) --no-print-directory $(TB_BUILD)/xrt_ref_test
 	$(TB_BUILD)/xrt_ref_test dv/tests/cases/$(GATE_CASE).cfg
 	seed=$$(sed -n 's/^seed *= *//p' dv/tests/cases/$(GATE_CASE).cfg); start=$$(date +%s); \
-	timeout $(GATE_TIMEOUT) $(POPPY_GATE) -D XRT_GATE_NETLIST $(filter-out dv/tb/tb_reads.sv,$(TB_SV)) $(TB_REF_SRC) dv/tb/xrt_tb_dpi.c -Idv/ref \
-	  --top tb_top --seed $$seed +case=dv/tests/cases/$(GATE_CASE).cfg > $(GATE_DIR)/$(GATE_CASE).log 2>&1; \
+	timeout $(GATE_TIMEOUT) $(call gate_sim,tb_top,$$seed) -D XRT_GATE_NETLIST $(filter-out dv/tb/tb_reads.sv,$(TB_SV)) \
+	  $(TB_REF_SRC) dv/tb/xrt_tb_dpi.c -Idv/ref +case=dv/tests/cases/$(GATE_CASE).cfg > $(GATE_DIR)/$(GATE_CASE).log 2>&1; \
 	code=$$?; echo "$(GATE_CASE): $$(( $$(date +%s) - start )) s, exit $$code"; \
 	grep -E '^cycles|^MEASURE' $(GATE_DIR)/$(GATE_CASE).log; \
 	[ $$code -eq 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/$(GATE_CASE).log \
@@ -124,7 +125,7 @@ gate-test: $(GATE_NETLIST)
 # Control outputs leave reset known
 gate-reset: $(GATE_NETLIST)
 	mkdir -p $(GATE_DIR)
-	timeout $(GATE_TIMEOUT) $(POPPY_GATE) dv/gate/tb_gate_reset.sv --top tb_gate_reset \
+	timeout $(GATE_TIMEOUT) $(call gate_sim,tb_gate_reset,1) dv/gate/tb_gate_reset.sv \
 	  > $(GATE_DIR)/reset.log 2>&1; code=$$?; \
 	grep -E '^ERROR|^cycles' $(GATE_DIR)/reset.log | head -20; \
 	[ $$code -eq 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/reset.log || exit 1

@@ -33,4 +33,23 @@ SYNTH_CMD = $(GATESYN) tools/synth.tcl $(SYNTH_TOP) $(BUILD)/synth syn/xrt.sdc $
 	$(foreach l,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS),-lib $(l)) $(foreach l,$(SYNTH_LEFS),-lef $(l)) \
 	$(foreach m,$(SYNTH_KEPT),-keep $(m))
 
-POPPY_SIM = $(POPPY) sim
+# FOUR-STATE SIMULATION
+# Arguments: working folder, top module, seed, then sources, file lists,
+# defines and plusargs. The scratch files stay in the working folder.
+export POPPY
+FOUR_STATE_SIM = tools/four_state_sim.sh
+
+# TOOL CHECK
+# Tools of lint, elab and the unit tests, each missing one named
+CI_TOOLS = $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY)
+
+.PHONY: tools-check
+tools-check:
+	@missing=""; \
+	for tool in $(CI_TOOLS); do command -v $$tool > /dev/null || missing="$$missing $$tool"; done; \
+	[ -z "$$missing" ] || { echo "missing tools:$$missing" >&2; exit 1; }
+
+# A plain make keeps the first target of the including makefiles
+.DEFAULT_GOAL :=
+
+# LAYOUT

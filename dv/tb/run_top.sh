@@ -40,12 +40,17 @@ run_case() {
   if [ ! -f "$config" ]; then
     echo "missing case file $config" > "$log"
     code=1
-  elif [ "$TB_SIM" = poppy ]; then
-    # four-state, every register starts unknown
-    timeout 900 poppy sim -f rtl/xrt_top.f -f rtl/xrt_macros_sim.f dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_cover.sv \
-      dv/tb/tb_top.sv dv/ref/xrt_ref.c dv/ref/xrt_scene.c dv/tb/xrt_tb_dpi.c -Idv/ref --top tb_top \
-      --timescale 1ns/1ps --seed "$seed" +case="$config" > "$log" 2>&1
-    code=$?
+  elif [ "$TB_SIM" = four_state ]; then
+    # every register starts unknown, the command comes from the make include
+    if [ -z "$FOUR_STATE_SIM" ]; then
+      echo "ERROR FOUR_STATE_SIM names no four-state simulator" > "$log"
+      code=1
+    else
+      timeout 900 $FOUR_STATE_SIM "$build" tb_top "$seed" -f rtl/xrt_top.f -f rtl/xrt_macros_sim.f \
+        dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_cover.sv dv/tb/tb_top.sv \
+        dv/ref/xrt_ref.c dv/ref/xrt_scene.c dv/tb/xrt_tb_dpi.c -Idv/ref +case="$config" > "$log" 2>&1
+      code=$?
+    fi
   else
     # keep running past an assertion, so every check reports
     timeout 900 "$build/obj/Vtb_top" +case="$config" +verilator+rand+reset+2 \

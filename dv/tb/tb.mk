@@ -42,7 +42,7 @@ TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(or $(JOBS),8) -
              -O2 --output-split 20000 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
              -Mdir $(TB_BUILD)/obj --coverage-user
 
-.PHONY: test-top test-top-poppy bench ref-test tb-build tb-force
+.PHONY: test-top test-top-four-state bench ref-test tb-build tb-force
 
 $(TB_BUILD)/libxrtdpi.a: $(TB_REF_SRC) dv/ref/xrt_ref.h dv/ref/xrt_scene.h dv/tb/xrt_tb_dpi.c
 	mkdir -p $(TB_BUILD)
@@ -103,6 +103,6 @@ bench: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_cache_sim
 	grep '^READS' $(TB_BUILD)/bench_wide.log
 	grep '^READS' $(TB_BUILD)/bench_motion.log
 
-test-top-poppy: $(TB_BUILD)/xrt_ref_test
-	mkdir -p $(TB_BUILD)/poppy
-	TB_SIM=poppy sh dv/tb/run_top.sh $(TB_BUILD)/poppy $(TB_KNOWN) $(TB_CASES)
+test-top-four-state: $(TB_BUILD)/xrt_ref_test
+	mkdir -p $(TB_BUILD)/four_state
+	TB_SIM=four_state FOUR_STATE_SIM="$(FOUR_STATE_SIM)" sh dv/tb/run_top.sh $(TB_BUILD)/four_state $(TB_KNOWN) $(TB_CASES)

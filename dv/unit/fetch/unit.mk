@@ -45,7 +45,7 @@ test-fetch: $(FETCH_DIR)/small/Vtb_fetch $(FETCH_DIR)/default/Vtb_fetch
 	  else echo "fetch default $$t: FAIL, see $(FETCH_DIR)/default_$${t}.log"; fail=1; [ -z "$(FAIL_FAST)" ] || exit 1; fi; \
 	done; \
 	for t in $(FETCH_FOUR_STATE_TESTS); do \
-	  if $(POPPY_SIM) $(FETCH_RAMS) $(FETCH_RTL) $(FETCH_TB) --top tb_fetch --seed 1 +test=$$t +picks=5000 \
+	  if $(FOUR_STATE_SIM) $(FETCH_DIR)/four_state tb_fetch 1 $(FETCH_RAMS) $(FETCH_RTL) $(FETCH_TB) +test=$$t +picks=5000 \
 	    > $(FETCH_DIR)/four_state_$${t}.log 2>&1 && grep -q PASSED $(FETCH_DIR)/four_state_$${t}.log; \
 	  then echo "fetch four-state $$t: pass"; \
 	  else echo "fetch four-state $$t: FAIL, see $(FETCH_DIR)/four_state_$${t}.log"; fail=1; [ -z "$(FAIL_FAST)" ] || exit 1; fi; \
