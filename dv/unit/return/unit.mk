@@ -29,4 +29,11 @@ test-return: $(RETURN_BUILD)/small/Vtb_return $(RETURN_BUILD)/default/Vtb_return
 	if $(RETURN_BUILD)/default/Vtb_return +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,return_default_1) \
 	  > $(RETURN_BUILD)/default_1.log 2>&1; then echo "return default seed 1: pass"; \
 	else echo "return default seed 1: FAIL, see $(RETURN_BUILD)/default_1.log"; fail=1; fi; \
+	for size in small default; do \
+	  define=""; [ $$size = small ] || define=+define+RETURN_TB_DEFAULT; \
+	  if $(FOUR_STATE_SIM) $(RETURN_BUILD)/four_state tb_return 1 $$define $(RETURN_RTL) $(RETURN_TB) \
+	    > $(RETURN_BUILD)/four_state_$$size.log 2>&1 && grep -q '^PASS$$' $(RETURN_BUILD)/four_state_$$size.log; \
+	  then echo "return four-state $$size seed 1: pass"; \
+	  else echo "return four-state $$size seed 1: FAIL, see $(RETURN_BUILD)/four_state_$$size.log"; fail=1; fi; \
+	done; \
 	exit $$fail

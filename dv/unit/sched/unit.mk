@@ -37,3 +37,10 @@ test-sched: $(SCHED_BUILD)/small/Vtb_sched $(SCHED_BUILD)/tiny/Vtb_sched $(SCHED
 	  > $(SCHED_BUILD)/default_1.log 2>&1; then echo "sched default seed 1: pass"; \
 	else echo "sched default seed 1: FAIL, see $(SCHED_BUILD)/default_1.log"; fail=1; fi; \
 	exit $$fail
+	@for size in small default; do \
+	  define=""; [ $$size = small ] || define=+define+SCHED_TB_DEFAULT; \
+	  if $(FOUR_STATE_SIM) $(SCHED_BUILD)/four_state tb_sched 1 $$define $(SCHED_RTL) $(SCHED_TB) \
+	    > $(SCHED_BUILD)/four_state_$$size.log 2>&1 && grep -q '^PASS' $(SCHED_BUILD)/four_state_$$size.log; \
+	  then echo "sched four-state $$size seed 1: pass"; \
+	  else echo "sched four-state $$size seed 1: FAIL, see $(SCHED_BUILD)/four_state_$$size.log"; exit 1; fi; \
+	done

@@ -14,3 +14,7 @@ test-stack:
 	$(VERILATOR) $(VERILATOR_FLAGS) $(STACK_WAIVERS) --binary --top-module tb_stack \
 	  -Mdir $(STACK_BUILD) -o tb_stack $(STACK_RTL) dv/unit/stack/tb_stack.sv
 	$(STACK_BUILD)/tb_stack +verilator+rand+reset+2 +verilator+seed+7 $(call cov_file,stack)
+	@if $(FOUR_STATE_SIM) $(STACK_BUILD)/four_state tb_stack 7 $(STACK_RTL) dv/unit/stack/tb_stack.sv \
+	  > $(STACK_BUILD)/four_state.log 2>&1 && grep -q '^PASS tb_stack:' $(STACK_BUILD)/four_state.log; \
+	then echo "stack four-state seed 7: pass"; \
+	else echo "stack four-state seed 7: FAIL, see $(STACK_BUILD)/four_state.log"; exit 1; fi
