@@ -116,7 +116,24 @@ typedef struct {
   double wide_mix;         /* chance of a wide node in a mixed tree */
   uint8_t *absorbed;       /* per line: an FP32 node folded into a wide parent */
   uint64_t absorbed_size;
+
+  /* oriented wide nodes, drawn from their own stream */
+  uint64_t orient_rng;
+  double orient;            /* chance of an oriented node in the structure being converted */
+  double orient_flag_clear; /* chance of a rotation written with the flag clear */
+  int orient_kind;
+  int orient_area;          /* orient only where the children's area shrinks */
+  int world_space;          /* the structure being converted is in world space */
+  struct leaf_box *leaf_boxes;  /* boxes of single-item leaves by reference */
+  int num_leaf_boxes, cap_leaf_boxes;
+  int cap_planes;
+  uint64_t oriented_size;
 } builder_t;
+
+struct leaf_box {
+  uint32_t ref;
+  float lo[3], hi[3];
+};
 
 static uint32_t alloc_lines(builder_t *b, int count)
 {
@@ -240,6 +257,20 @@ static void note_node(builder_t *b, uint32_t line, int depth)
   b->num_nodes++;
 }
 
+/* Instances, procedurals and shared lines are bounded by their leaf box when
+   an oriented node is placed over them. */
+static void note_leaf_box(builder_t *b, uint32_t ref, const float lo[3], const float hi[3])
+{
+  if (b->num_leaf_boxes == b->cap_leaf_boxes) {
+    b->cap_leaf_boxes = b->cap_leaf_boxes ? 2 * b->cap_leaf_boxes : 256;
+    b->leaf_boxes = realloc(b->leaf_boxes, b->cap_leaf_boxes * sizeof *b->leaf_boxes);
+  }
+  struct leaf_box *box = &b->leaf_boxes[b->num_leaf_boxes++];
+  box->ref = ref;
+  memcpy(box->lo, lo, sizeof box->lo);
+  memcpy(box->hi, hi, sizeof box->hi);
+}
+
 static uint32_t build(builder_t *b, item_t *items, int count, int depth, float lo[3], float hi[3])
 {
   int all_tris = 1;
@@ -254,6 +285,7 @@ static uint32_t build(builder_t *b, item_t *items, int count, int depth, float l
       hi[a] = items[0].hi[a];
     }
     pad_box(b, lo, hi);
+    note_leaf_box(b, items[0].ref, lo, hi);
     return items[0].ref;
   }
   if (all_tris && count <= leaf_size) {
@@ -472,8 +504,10 @@ static void quantize_axis(const lane_t *lanes, uint8_t valid, int a, xrt_wide_t 
 }
 
 /* Writes a wide node over the valid lanes. Unused lanes get random planes and
-   references, which the walk never reads. */
-static void write_wide(builder_t *b, uint32_t line, const lane_t lanes[8], uint8_t valid)
+   references, which the walk never reads. The lanes of an oriented node are
+   boxes in the frame of rot. */
+static void write_wide_rot(builder_t *b, uint32_t line, const lane_t lanes[8], uint8_t valid,
+                           const int16_t *rot, int oriented)
 {
   xrt_wide_t node;
   memset(&node, 0, sizeof node);
@@ -497,6 +531,16 @@ static void write_wide(builder_t *b, uint32_t line, const lane_t lanes[8], uint8
   for (int i = 96; i < 128; i++)
     data[i] = (uint8_t)xrt_rand(&b->format_rng);
 
+  /* Bit 0 of byte 114 marks an oriented node, so the random reserved bytes
+     keep it clear unless the node is oriented. The rest of byte 114 and
+     bytes 115-127 stay random. */
+  data[114] &= (uint8_t)~XRT_WIDE_ORIENTED;
+  if (rot) {
+    memcpy(node.rot, rot, sizeof node.rot);
+    node.flags = (uint8_t)(data[114] | (oriented ? XRT_WIDE_ORIENTED : 0));
+    xrt_wide_write(&node, data);
+  }
+
   /* the model's planes must contain each FP32 box too */
   for (int i = 0; i < 8; i++)
     for (int a = 0; valid & (1u << i) && a < 3; a++) {
@@ -508,6 +552,11 @@ static void write_wide(builder_t *b, uint32_t line, const lane_t lanes[8], uint8
         abort();
       }
     }
+}
+
+static void write_wide(builder_t *b, uint32_t line, const lane_t lanes[8], uint8_t valid)
+{
+  write_wide_rot(b, line, lanes, valid, NULL, 0);
 }
 
 static int fp32_slot_empty(const uint8_t *node, int s)
@@ -608,6 +657,437 @@ static void plan_node(builder_t *b, uint32_t line, plan_t *plan)
   }
 }
 
+/* ORIENTED NODES */
+
+enum {
+  ORIENT_PCA, ORIENT_RANDOM, ORIENT_SKEW, ORIENT_SINGULAR, ORIENT_ZERO, ORIENT_IDENTITY,
+  ORIENT_EXTREME, ORIENT_SWAP, ORIENT_MIXED
+};
+
+static int parse_orient_kind(const char *text)
+{
+  static const char *names[] = {"pca",      "random", "skew", "singular", "zero",
+                                "identity", "extreme", "swap", "mixed"};
+  for (int k = 0; k <= ORIENT_MIXED; k++)
+    if (!strcmp(text, names[k]))
+      return k;
+  fprintf(stderr, "case file: unknown orientation '%s'\n", text);
+  exit(2);
+}
+
+static void random_rotation(uint64_t *rng, double r[3][3]);
+
+typedef struct {
+  double (*p)[3];
+  int count, cap;
+  int unbounded;
+} points_t;
+
+static void add_point(points_t *points, double x, double y, double z)
+{
+  if (points->count == points->cap) {
+    points->cap = points->cap ? 2 * points->cap : 64;
+    points->p = realloc(points->p, points->cap * sizeof *points->p);
+  }
+  points->p[points->count][0] = x;
+  points->p[points->count][1] = y;
+  points->p[points->count][2] = z;
+  points->count++;
+}
+
+static void add_corners(points_t *points, const float lo[3], const float hi[3])
+{
+  for (int a = 0; a < 3; a++)
+    if (!isfinite(lo[a]) || !isfinite(hi[a]) || lo[a] > hi[a]) {
+      points->unbounded = 1;
+      return;
+    }
+  for (int corner = 0; corner < 8; corner++)
+    add_point(points, (corner & 1) ? hi[0] : lo[0], (corner & 2) ? hi[1] : lo[1],
+              (corner & 4) ? hi[2] : lo[2]);
+}
+
+static float rdf(const uint8_t *p)
+{
+  return xrt_f32(p[0] | p[1] << 8 | p[2] << 16 | (uint32_t)p[3] << 24);
+}
+
+/* Triangle vertices under a reference, or the leaf boxes of instances and
+   procedurals. The walk stops at an instance, so a TLAS node is bounded
+   by its instances' world boxes. */
+static void gather(builder_t *b, uint32_t ref, points_t *points, int depth)
+{
+  int type = ref >> 30;
+  if (depth > 64) {
+    points->unbounded = 1;
+    return;
+  }
+  if (type == XRT_REF_NODE) {
+    uint32_t line = ref & XRT_NODE_LINE;
+    if (line == 0 || line >= b->used_lines) {
+      points->unbounded = 1;
+      return;
+    }
+    const uint8_t *data = line_ptr(b, line);
+    if (ref & XRT_NODE_WIDE) {
+      xrt_wide_t node;
+      xrt_wide_read(&node, data);
+      for (int i = 0; i < 8; i++)
+        if (node.valid & (1u << i))
+          gather(b, node.ref[i], points, depth + 1);
+    } else {
+      for (int s = 0; s < 4; s++)
+        if (!fp32_slot_empty(data, s)) {
+          uint32_t child;
+          memcpy(&child, &data[96 + 4 * s], 4);
+          gather(b, child, points, depth + 1);
+        }
+    }
+    return;
+  }
+  if (type == XRT_REF_TRI) {
+    int count = ((ref >> 28) & 3) + 1;
+    uint32_t first = ref & 0x0FFFFFFF;
+    for (int i = 0; i < count; i++) {
+      const uint8_t *slot = line_ptr(b, first + i / 2) + 64 * (i % 2);
+      for (int k = 0; k < 3; k++) {
+        float x = rdf(&slot[12 * k]), y = rdf(&slot[12 * k + 4]), z = rdf(&slot[12 * k + 8]);
+        if (!isfinite(x) || !isfinite(y) || !isfinite(z))
+          points->unbounded = 1;
+        else
+          add_point(points, x, y, z);
+      }
+    }
+    return;
+  }
+  int found = 0;
+  for (int k = 0; k < b->num_leaf_boxes; k++)
+    if (b->leaf_boxes[k].ref == ref) {
+      add_corners(points, b->leaf_boxes[k].lo, b->leaf_boxes[k].hi);
+      found = 1;
+    }
+  if (!found)
+    points->unbounded = 1;
+}
+
+/* Eigenvectors of a symmetric matrix by Jacobi sweeps, as columns of v */
+static void jacobi3(double a[3][3], double v[3][3], double w[3])
+{
+  for (int i = 0; i < 3; i++)
+    for (int j = 0; j < 3; j++)
+      v[i][j] = i == j;
+  for (int sweep = 0; sweep < 64; sweep++) {
+    double off = a[0][1] * a[0][1] + a[0][2] * a[0][2] + a[1][2] * a[1][2];
+    double diag = a[0][0] * a[0][0] + a[1][1] * a[1][1] + a[2][2] * a[2][2];
+    if (off <= 1e-30 * diag || off == 0)
+      break;
+    for (int p = 0; p < 2; p++)
+      for (int q = p + 1; q < 3; q++) {
+        if (a[p][q] == 0)
+          continue;
+        double theta = (a[q][q] - a[p][p]) / (2 * a[p][q]);
+        double t = (theta >= 0 ? 1 : -1) / (fabs(theta) + sqrt(theta * theta + 1));
+        double c = 1 / sqrt(t * t + 1), s = t * c;
+        for (int k = 0; k < 3; k++) {
+          double kp = a[k][p], kq = a[k][q];
+          a[k][p] = c * kp - s * kq;
+          a[k][q] = s * kp + c * kq;
+        }
+        for (int k = 0; k < 3; k++) {
+          double pk = a[p][k], qk = a[q][k];
+          a[p][k] = c * pk - s * qk;
+          a[q][k] = s * pk + c * qk;
+        }
+        for (int k = 0; k < 3; k++) {
+          double kp = v[k][p], kq = v[k][q];
+          v[k][p] = c * kp - s * kq;
+          v[k][q] = s * kp + c * kq;
+        }
+      }
+  }
+  for (int i = 0; i < 3; i++)
+    w[i] = a[i][i];
+}
+
+/* Rows of r along the principal axes, the longest first, right-handed */
+static void principal_axes(const points_t *points, double r[3][3])
+{
+  double mean[3] = {0, 0, 0}, cov[3][3] = {{0}}, v[3][3], w[3];
+  for (int i = 0; i < 3; i++)
+    for (int j = 0; j < 3; j++)
+      r[i][j] = i == j;
+  if (points->count < 2)
+    return;
+  for (int n = 0; n < points->count; n++)
+    for (int a = 0; a < 3; a++)
+      mean[a] += points->p[n][a] / points->count;
+  for (int n = 0; n < points->count; n++)
+    for (int i = 0; i < 3; i++)
+      for (int j = 0; j < 3; j++)
+        cov[i][j] += (points->p[n][i] - mean[i]) * (points->p[n][j] - mean[j]);
+  jacobi3(cov, v, w);
+  int order[3] = {0, 1, 2};
+  for (int i = 0; i < 3; i++)
+    for (int j = i + 1; j < 3; j++)
+      if (w[order[j]] > w[order[i]]) {
+        int t = order[i]; order[i] = order[j]; order[j] = t;
+      }
+  for (int i = 0; i < 3; i++)
+    for (int j = 0; j < 3; j++)
+      r[i][j] = v[j][order[i]];
+  double det = r[0][0] * (r[1][1] * r[2][2] - r[1][2] * r[2][1]) -
+               r[0][1] * (r[1][0] * r[2][2] - r[1][2] * r[2][0]) +
+               r[0][2] * (r[1][0] * r[2][1] - r[1][1] * r[2][0]);
+  if (det < 0)
+    for (int j = 0; j < 3; j++)
+      r[2][j] = -r[2][j];
+}
+
+static int16_t fixed14(double value)
+{
+  double k = nearbyint(value * 16384);
+  return (int16_t)(k < -32768 ? -32768 : k > 32767 ? 32767 : k);
+}
+
+/* Stored rotation of a node over the given points */
+static void make_rotation(builder_t *b, const points_t *points, int16_t rot[9])
+{
+  uint64_t *rng = &b->orient_rng;
+  int kind = b->orient_kind;
+  if (kind == ORIENT_MIXED) {
+    /* half principal axes, the rest spread over the corner cases */
+    int pick = xrt_rand(rng) % 14;
+    kind = pick < 7 ? ORIENT_PCA : pick - 6;
+  }
+  double r[3][3];
+  principal_axes(points, r);
+  switch (kind) {
+  case ORIENT_RANDOM:
+  case ORIENT_EXTREME:
+    random_rotation(rng, r);
+    break;
+  case ORIENT_SKEW:
+    /* rows stretched and sheared, no longer orthonormal */
+    for (int i = 0; i < 3; i++) {
+      double stretch = uniform(rng, 0.3, 1.9), shear = uniform(rng, -0.6, 0.6);
+      int other = (i + 1 + xrt_rand(rng) % 2) % 3;
+      for (int j = 0; j < 3; j++)
+        r[i][j] = stretch * r[i][j] + shear * r[other][j];
+    }
+    break;
+  case ORIENT_ZERO:
+  case ORIENT_IDENTITY:
+    for (int i = 0; i < 3; i++)
+      for (int j = 0; j < 3; j++)
+        r[i][j] = kind == ORIENT_IDENTITY && i == j;
+    break;
+  case ORIENT_SWAP: {
+    int axis[3] = {0, 1, 2};
+    for (int i = 2; i > 0; i--) {
+      int j = xrt_rand(rng) % (i + 1);
+      int t = axis[i]; axis[i] = axis[j]; axis[j] = t;
+    }
+    for (int i = 0; i < 3; i++)
+      for (int j = 0; j < 3; j++)
+        r[i][j] = j == axis[i] ? ((xrt_rand(rng) & 1) ? -1 : 1) : 0;
+    break;
+  }
+  default:
+    break;
+  }
+  for (int k = 0; k < 9; k++)
+    rot[k] = fixed14(r[k / 3][k % 3]);
+
+  if (kind == ORIENT_SINGULAR) {
+    /* a repeated, negated or zero row */
+    int row = xrt_rand(rng) % 3, source = (row + 1 + xrt_rand(rng) % 2) % 3, how = xrt_rand(rng) % 3;
+    for (int j = 0; j < 3; j++)
+      rot[3 * row + j] = how == 2 ? 0 : how == 1 && rot[3 * source + j] != -32768
+                                            ? (int16_t)-rot[3 * source + j]
+                                            : rot[3 * source + j];
+  }
+  if (kind == ORIENT_EXTREME) {
+    for (int k = 0; k < 9; k++)
+      if (chance(rng, 0.3))
+        rot[k] = (xrt_rand(rng) & 1) ? (int16_t)-32768 : (int16_t)32767;
+  }
+}
+
+/* (R p)[a] in binary128, exact unless the terms span more than its
+   significand, which is then flagged so that the caller widens. */
+static binary128_t rotate_axis(const int16_t rot[9], int a, const double p[3], int *inexact,
+                               binary128_t *size)
+{
+  binary128_t term[3], sum = 0;
+  *size = 0;
+  for (int j = 0; j < 3; j++) {
+    term[j] = (binary128_t)rot[3 * a + j] * (binary128_t)p[j];
+    binary128_t next = sum + term[j];
+    binary128_t back = next - sum;
+    if ((sum - (next - back)) + (term[j] - back) != 0)
+      *inexact = 1;
+    sum = next;
+    *size += term[j] < 0 ? -term[j] : term[j];
+  }
+  return sum / 16384;
+}
+
+static float f32_down(binary128_t x)
+{
+  float f = (float)x;
+  if ((binary128_t)f > x)
+    f = nextafterf(f, -INFINITY);
+  return f;
+}
+
+static float f32_up(binary128_t x)
+{
+  float f = (float)x;
+  if ((binary128_t)f < x)
+    f = nextafterf(f, INFINITY);
+  return f;
+}
+
+/* Box of R x over the points, rounded outward to FP32, or an open box */
+static void rotated_box(const int16_t rot[9], const points_t *points, float lo[3], float hi[3])
+{
+  for (int a = 0; a < 3; a++) {
+    lo[a] = -INFINITY;
+    hi[a] = INFINITY;
+  }
+  if (points->unbounded || !points->count)
+    return;
+  for (int a = 0; a < 3; a++) {
+    binary128_t low = 0, high = 0, slack = 0;
+    int inexact = 0;
+    for (int n = 0; n < points->count; n++) {
+      binary128_t size, y = rotate_axis(rot, a, points->p[n], &inexact, &size);
+      if (n == 0 || y < low)
+        low = y;
+      if (n == 0 || y > high)
+        high = y;
+      if (size > slack)
+        slack = size;
+    }
+    slack = inexact ? slack / 16384 * 0x1p-100 : 0;
+    lo[a] = f32_down(low - slack);
+    hi[a] = f32_up(high + slack);
+    if (!isfinite(lo[a]) || !isfinite(hi[a])) {
+      for (int k = 0; k < 3; k++) {
+        lo[k] = -INFINITY;
+        hi[k] = INFINITY;
+      }
+      return;
+    }
+  }
+}
+
+static double box_area(const float lo[3], const float hi[3])
+{
+  double x = (double)hi[0] - lo[0], y = (double)hi[1] - lo[1], z = (double)hi[2] - lo[2];
+  return x * y + y * z + z * x;
+}
+
+static void note_planes(builder_t *b, const xrt_wide_t *node, int lane, const points_t *points)
+{
+  xrt_scene_t *scene = b->scene;
+  for (int a = 0; a < 3 && points->count && !points->unbounded; a++)
+    for (int up = 0; up < 2; up++) {
+      if (scene->num_planes == b->cap_planes) {
+        b->cap_planes = b->cap_planes ? 2 * b->cap_planes : 256;
+        scene->planes = realloc(scene->planes, b->cap_planes * sizeof *scene->planes);
+      }
+      xrt_plane_t *plane = &scene->planes[scene->num_planes++];
+      for (int j = 0; j < 3; j++) {
+        plane->row[j] = node->rot[3 * a + j];
+        plane->anchor[j] = (float)points->p[xrt_rand(&b->orient_rng) % points->count][j];
+      }
+      int q = node->q[3 * up + a][lane];
+      plane->value = xrt_xf_to_double(xrt_dequant(node->origin[a], node->exp[a], q, up));
+    }
+}
+
+/* Every point under a child must lie in its dequantized planes in the
+   rotated frame. */
+static void check_oriented(builder_t *b, uint32_t line, uint8_t valid, points_t points[8])
+{
+  xrt_wide_t node;
+  xrt_wide_read(&node, line_ptr(b, line));
+  for (int i = 0; i < 8; i++) {
+    if (!(valid & (1u << i)) || points[i].unbounded)
+      continue;
+    for (int a = 0; a < 3; a++) {
+      double plane_lo =
+          xrt_xf_to_double(xrt_dequant(node.origin[a], node.exp[a], node.q[a][i], 0));
+      double plane_hi =
+          xrt_xf_to_double(xrt_dequant(node.origin[a], node.exp[a], node.q[3 + a][i], 1));
+      for (int n = 0; n < points[i].count; n++) {
+        int inexact = 0;
+        binary128_t size, y = rotate_axis(node.rot, a, points[i].p[n], &inexact, &size);
+        if (!inexact && (y < plane_lo || y > plane_hi)) {
+          fprintf(stderr, "scene: line %u child %d holds a point outside its rotated planes\n",
+                  line, i);
+          abort();
+        }
+      }
+    }
+  }
+}
+
+static void mark_oriented(builder_t *b, uint32_t line)
+{
+  xrt_scene_t *scene = b->scene;
+  if (line >= b->oriented_size) {
+    uint64_t size = b->used_lines;
+    scene->oriented_lines = realloc(scene->oriented_lines, size);
+    memset(scene->oriented_lines + b->oriented_size, 0, size - b->oriented_size);
+    b->oriented_size = size;
+  }
+  scene->oriented_lines[line] = 1;
+  scene->num_oriented++;
+}
+
+/* Orientation of a wide node about to be written over the placed lanes:
+   0 axis-aligned, 1 oriented with rotated lanes, 2 a rotation written with
+   the flag clear over the axis-aligned lanes. */
+static int orient_node(builder_t *b, lane_t placed[8], uint8_t valid, int16_t rot[9],
+                       points_t points[8])
+{
+  if (b->orient <= 0 && b->orient_flag_clear <= 0)
+    return 0;
+  double pick = xrt_unit(&b->orient_rng);
+  int mode = pick < b->orient ? 1 : pick < b->orient + b->orient_flag_clear ? 2 : 0;
+  if (!mode || !valid)
+    return 0;
+
+  points_t all = {0};
+  for (int i = 0; i < 8; i++) {
+    if (!(valid & (1u << i)))
+      continue;
+    gather(b, placed[i].ref, &points[i], 0);
+    for (int n = 0; n < points[i].count && !points[i].unbounded; n++)
+      add_point(&all, points[i].p[n][0], points[i].p[n][1], points[i].p[n][2]);
+  }
+  make_rotation(b, &all, rot);
+  free(all.p);
+  if (mode == 2)
+    return 2;
+
+  lane_t turned[8];
+  double area_turned = 0, area_aligned = 0;
+  memcpy(turned, placed, sizeof turned);
+  for (int i = 0; i < 8; i++)
+    if (valid & (1u << i)) {
+      rotated_box(rot, &points[i], turned[i].lo, turned[i].hi);
+      area_turned += box_area(turned[i].lo, turned[i].hi);
+      area_aligned += box_area(placed[i].lo, placed[i].hi);
+    }
+  if (b->orient_area && !(area_turned < area_aligned))
+    return 0;
+  memcpy(placed, turned, sizeof turned);
+  return 1;
+}
+
 /* Rewrites the FP32 tree under ref node by node, each node wide or FP32 as
    the format asks. */
 static uint32_t convert_tree(builder_t *b, uint32_t ref, int format)
@@ -651,10 +1131,25 @@ static uint32_t convert_tree(builder_t *b, uint32_t ref, int format)
     placed[position[k]] = plan.lanes[k];
     valid |= (uint8_t)(1u << position[k]);
   }
-  write_wide(b, line, placed, valid);
+  int16_t rot[9];
+  points_t points[8];
+  memset(points, 0, sizeof points);
+  int oriented = orient_node(b, placed, valid, rot, points);
+  write_wide_rot(b, line, placed, valid, oriented ? rot : NULL, oriented == 1);
+  if (oriented == 1) {
+    check_oriented(b, line, valid, points);
+    mark_oriented(b, line);
+    xrt_wide_t node;
+    xrt_wide_read(&node, line_ptr(b, line));
+    for (int i = 0; i < 8 && b->world_space; i++)
+      if (valid & (1u << i))
+        note_planes(b, &node, i, &points[i]);
+  }
+  for (int i = 0; i < 8; i++)
+    free(points[i].p);
   for (int k = 0; k < b->num_nodes; k++)
     if (b->node_lines[k] == line)
-      b->node_wide[k] = 1;
+      b->node_wide[k] = oriented == 1 ? 2 : 1;
   return line | XRT_NODE_WIDE;
 }
 
@@ -967,6 +1462,91 @@ static void add_procedurals(builder_t *b, item_t *items, int *count, int extra, 
   }
 }
 
+static void unit_vector(uint64_t *rng, double v[3])
+{
+  double length;
+  do {
+    length = 0;
+    for (int a = 0; a < 3; a++) {
+      v[a] = uniform(rng, -1, 1);
+      length += v[a] * v[a];
+    }
+  } while (length > 1 || length < 0.01);
+  length = sqrt(length);
+  for (int a = 0; a < 3; a++)
+    v[a] /= length;
+}
+
+/* Two unit vectors at right angles to v and to each other */
+static void normal_pair(const double v[3], double p[3], double q[3])
+{
+  int least = 0;
+  for (int a = 1; a < 3; a++)
+    if (fabs(v[a]) < fabs(v[least]))
+      least = a;
+  double e[3] = {0, 0, 0};
+  e[least] = 1;
+  p[0] = v[1] * e[2] - v[2] * e[1];
+  p[1] = v[2] * e[0] - v[0] * e[2];
+  p[2] = v[0] * e[1] - v[1] * e[0];
+  double length = sqrt(p[0] * p[0] + p[1] * p[1] + p[2] * p[2]);
+  for (int a = 0; a < 3; a++)
+    p[a] /= length;
+  q[0] = v[1] * p[2] - v[2] * p[1];
+  q[1] = v[2] * p[0] - v[0] * p[2];
+  q[2] = v[0] * p[1] - v[1] * p[0];
+}
+
+/* Long thin strips of two triangles, in bundles of nearly parallel strips
+   (wires, rails, strands). Each bundle has a random direction, and each
+   strip leans up to strip_spread degrees off it. */
+static void make_strips(builder_t *b, item_t *items, int *count, int strips, double nonopaque)
+{
+  const xrt_cfg_t *cfg = b->cfg;
+  int bundles = (int)xrt_cfg_num(cfg, "strip_bundles", 4);
+  double spread = xrt_cfg_num(cfg, "strip_spread", 5) * M_PI / 180;
+  double length = xrt_cfg_num(cfg, "strip_length", 1.5);
+  double width = xrt_cfg_num(cfg, "strip_width", 0.01);
+  double radius = xrt_cfg_num(cfg, "strip_radius", 0.25);
+  if (bundles < 1)
+    bundles = 1;
+  double (*center)[3] = malloc(bundles * sizeof *center), (*axis)[3] = malloc(bundles * sizeof *axis);
+  for (int k = 0; k < bundles; k++) {
+    for (int a = 0; a < 3; a++)
+      center[k][a] = uniform(b->rng, -0.6, 0.6);
+    unit_vector(b->rng, axis[k]);
+  }
+  for (int n = 0; n < strips; n++) {
+    int k = n % bundles;
+    double p[3], q[3], along[3], across[3], middle[3];
+    normal_pair(axis[k], p, q);
+    double lean = uniform(b->rng, 0, spread), turn = uniform(b->rng, 0, 2 * M_PI);
+    double off_p = uniform(b->rng, -radius, radius), off_q = uniform(b->rng, -radius, radius);
+    double off_axis = uniform(b->rng, -0.2, 0.2);
+    for (int a = 0; a < 3; a++) {
+      along[a] = cos(lean) * axis[k][a] + sin(lean) * (cos(turn) * p[a] + sin(turn) * q[a]);
+      middle[a] = center[k][a] + off_p * p[a] + off_q * q[a] + off_axis * axis[k][a];
+    }
+    normal_pair(along, p, q);
+    double face = uniform(b->rng, 0, 2 * M_PI);
+    double size = length * uniform(b->rng, 0.7, 1.3), thin = width * size;
+    for (int a = 0; a < 3; a++)
+      across[a] = cos(face) * p[a] + sin(face) * q[a];
+    float corner[4][3];
+    for (int c = 0; c < 4; c++)
+      for (int a = 0; a < 3; a++)
+        corner[c][a] = (float)(middle[a] + ((c == 1 || c == 2) ? 0.5 : -0.5) * size * along[a] +
+                               (c >= 2 ? 0.5 : -0.5) * thin * across[a]);
+    float t0[3][3], t1[3][3];
+    memcpy(t0[0], corner[0], 12); memcpy(t0[1], corner[1], 12); memcpy(t0[2], corner[2], 12);
+    memcpy(t1[0], corner[0], 12); memcpy(t1[1], corner[2], 12); memcpy(t1[2], corner[3], 12);
+    tri_item(&items[(*count)++], t0, next_prim_id(b), chance(b->rng, nonopaque) ? 0 : 1);
+    tri_item(&items[(*count)++], t1, next_prim_id(b), chance(b->rng, nonopaque) ? 0 : 1);
+  }
+  free(center);
+  free(axis);
+}
+
 static blas_t build_blas(builder_t *b, const char *kind, int index)
 {
   const xrt_cfg_t *cfg = b->cfg;
@@ -1026,6 +1606,10 @@ static blas_t build_blas(builder_t *b, const char *kind, int index)
           tri_item(&items[count++], t0, next_prim_id(b), chance(b->rng, nonopaque) ? 0 : 1);
           tri_item(&items[count++], t1, next_prim_id(b), chance(b->rng, nonopaque) ? 0 : 1);
         }
+  } else if (!strcmp(kind, "strips")) {
+    int strips = (int)xrt_cfg_num(cfg, "strips", 64);
+    items = malloc((4 * strips + 16) * sizeof *items);
+    make_strips(b, items, &count, strips, nonopaque);
   } else {
     int tris = (int)xrt_cfg_num(cfg, "tris", 64);
     items = malloc((tris + tris / 2 + 16) * sizeof *items);
@@ -1785,6 +2369,14 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
   b.format_rng = (uint64_t)xrt_cfg_num(cfg, "seed", 1) * 0xA0761D6478BD642Full + 4242;
   b.wide_mix = xrt_cfg_num(cfg, "wide_mix", 0.5);
   int tlas_format = parse_format(xrt_cfg_str(cfg, "tlas_format", "fp32"));
+  b.orient_rng = (uint64_t)xrt_cfg_num(cfg, "seed", 1) * 0xC2B2AE3D27D4EB4Full + 2718;
+  double orient = xrt_cfg_num(cfg, "orient", 0);
+  double tlas_orient = xrt_cfg_num(cfg, "tlas_orient", orient);
+  double blas_orient = xrt_cfg_num(cfg, "blas_orient", orient);
+  b.orient_flag_clear = xrt_cfg_num(cfg, "orient_flag_clear", 0);
+  b.orient_kind = parse_orient_kind(xrt_cfg_str(cfg, "orient_kind", "pca"));
+  b.orient_area = (int)xrt_cfg_num(cfg, "orient_area", 0);
+  scene->expect_oriented_visits = (long)xrt_cfg_num(cfg, "expect_min_oriented", 0);
 
   const char *kind = xrt_cfg_str(cfg, "scene", "blas");
   const char *blas_kind = xrt_cfg_str(cfg, "blas_kind", "soup");
@@ -1808,6 +2400,8 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
       build_deep(&b, scene);
   } else if (!strcmp(kind, "blas")) {
     blas_t blas = build_blas(&b, blas_kind, 0);
+    b.orient = blas_orient;
+    b.world_space = 1;
     blas.root = convert_tree(&b, blas.root, blas_format(cfg, 0));
     list_formats(&b);
     scene->tlas_root = blas.root;
@@ -1830,6 +2424,7 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
     blas_t *blas = malloc(num_blas * sizeof *blas);
     for (int i = 0; i < num_blas; i++)
       blas[i] = build_blas(&b, blas_kind, i);
+    b.orient = blas_orient;
     for (int i = 0; i < num_blas; i++)
       blas[i].root = convert_tree(&b, blas[i].root, blas_format(cfg, i));
     scene->num_blas = num_blas;
@@ -2017,15 +2612,19 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
       }
       uint64_t saved_rng = rng, saved_lines = b.used_lines;
       int saved_nodes = b.num_nodes, saved_tris = scene->num_triangles;
+      int saved_boxes = b.num_leaf_boxes;
       build(&b, shadow, num_inst + world_tris, 0, pose_lo, pose_hi);
       memset(line_ptr(&b, (uint32_t)saved_lines), 0, (b.used_lines - saved_lines) * 128);
       rng = saved_rng;
       b.used_lines = saved_lines;
       b.num_nodes = saved_nodes;
+      b.num_leaf_boxes = saved_boxes;
       scene->num_triangles = saved_tris;
       free(shadow);
     }
     scene->tlas_root = build(&b, items, count, 0, lo, hi);
+    b.orient = tlas_orient;
+    b.world_space = 1;
     scene->tlas_root = convert_tree(&b, scene->tlas_root, tlas_format);
     list_formats(&b);
     b.leaf_max = saved_leaf;
@@ -2090,6 +2689,8 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
     memset(scene->image + b.capacity, 0, window_bytes - b.capacity);
     b.capacity = window_bytes;
   }
+  scene->oriented_lines = realloc(scene->oriented_lines, window_lines);
+  memset(scene->oriented_lines + b.oriented_size, 0, window_lines - b.oriented_size);
 
   /* corruptions that need the window size */
   int loops = (int)xrt_cfg_num(cfg, "loops", 0);
@@ -2164,6 +2765,7 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
   free(b.node_depth);
   free(b.node_wide);
   free(b.absorbed);
+  free(b.leaf_boxes);
   return 0;
 }
 
@@ -2172,6 +2774,8 @@ void xrt_scene_free(xrt_scene_t *scene)
   free(scene->image);
   free(scene->error_lines);
   free(scene->targets);
+  free(scene->oriented_lines);
+  free(scene->planes);
   memset(scene, 0, sizeof *scene);
 }
 
@@ -2334,6 +2938,93 @@ static float bad_time(uint64_t *rng)
   return xrt_f32(values[xrt_rand(rng) % (sizeof values / sizeof values[0])]);
 }
 
+/* row . x - value, exactly unless the terms span more than binary128 */
+static binary128_t plane_offset(const xrt_plane_t *plane, const float x[3])
+{
+  binary128_t sum = 0;
+  for (int j = 0; j < 3; j++)
+    sum += (binary128_t)plane->row[j] * (binary128_t)x[j];
+  return sum / 16384 - (binary128_t)plane->value;
+}
+
+static binary128_t magnitude(binary128_t x) { return x < 0 ? -x : x; }
+
+/* A ray from a point of an oriented child's plane. Most directions lie in
+   the plane, row x w with small integers w, so the rotated component is
+   exactly zero before rounding. World components that are zero get either
+   sign. Where the row has a single entry of +-1, one direction in five
+   makes the rotated component +-Ed, so that sL or sU is an exact zero. */
+static void plane_ray(xrt_ray_t *ray, const xrt_scene_t *scene, uint64_t *rng, const float lo[3],
+                      const float hi[3])
+{
+  const xrt_plane_t *plane = &scene->planes[xrt_rand(rng) % scene->num_planes];
+  double point[3];
+  for (int a = 0; a < 3; a++)
+    point[a] = plane->anchor[a] + uniform(rng, -0.1, 0.1) * (hi[a] - lo[a]);
+
+  /* onto the plane along the row's largest entry, then the nearest FP32 step */
+  int big = 0;
+  for (int j = 1; j < 3; j++)
+    if (abs(plane->row[j]) > abs(plane->row[big]))
+      big = j;
+  for (int a = 0; a < 3; a++)
+    ray->origin[a] = (float)point[a];
+  if (plane->row[big]) {
+    double miss = (double)plane_offset(plane, ray->origin);
+    ray->origin[big] = (float)(point[big] - miss * 16384 / plane->row[big]);
+    float best = ray->origin[big];
+    binary128_t best_miss = magnitude(plane_offset(plane, ray->origin));
+    float step = best;
+    for (int k = 0; k < 8; k++) {
+      step = nextafterf(step, k < 4 ? INFINITY : -INFINITY);
+      if (k == 4)
+        step = nextafterf(best, -INFINITY);
+      ray->origin[big] = step;
+      binary128_t off = magnitude(plane_offset(plane, ray->origin));
+      if (off < best_miss) {
+        best_miss = off;
+        best = step;
+      }
+    }
+    ray->origin[big] = best;
+  }
+
+  int style = xrt_rand(rng) % 5, unit = -1;
+  for (int j = 0; j < 3; j++)
+    if (abs(plane->row[j]) == 16384 && !plane->row[(j + 1) % 3] && !plane->row[(j + 2) % 3])
+      unit = j;
+  if (style == 4 && unit < 0)
+    style = xrt_rand(rng) % 4;
+  int w[3] = {0, 0, 0};
+  while (style < 2 && !w[0] && !w[1] && !w[2])
+    for (int a = 0; a < 3; a++)
+      w[a] = (int)(xrt_rand(rng) % 7) - 3;
+  for (int a = 0; a < 3; a++) {
+    int b = (a + 1) % 3, c = (a + 2) % 3;
+    if (style < 2)
+      ray->dir[a] = (float)(plane->row[b] * w[c] - plane->row[c] * w[b]) / 16384.0f;
+    else if (style == 2)
+      ray->dir[a] = (float)plane->row[a] / 16384.0f;
+    else if (style == 4)
+      ray->dir[a] = a == unit                ? ((xrt_rand(rng) & 1) ? 0x1p-18f : -0x1p-18f)
+                    : a == (unit + 1) % 3 ? (float)uniform(rng, 1, 1.99) * ((xrt_rand(rng) & 1) ? 1 : -1)
+                                          : (float)uniform(rng, -1.99, 1.99);
+    else
+      ray->dir[a] = (float)(uniform(rng, lo[a], hi[a]) - ray->origin[a]);
+  }
+  if (style == 2 && (xrt_rand(rng) & 1))
+    for (int a = 0; a < 3; a++)
+      ray->dir[a] = -ray->dir[a];
+  for (int a = 0; a < 3; a++)
+    if (ray->dir[a] == 0.0f)
+      ray->dir[a] = style == 1 ? signed_zero(rng) : 0.0f;
+  if (ray->dir[0] == 0.0f && ray->dir[1] == 0.0f && ray->dir[2] == 0.0f)
+    for (int a = 0; a < 3; a++)
+      ray->dir[a] = (float)(uniform(rng, lo[a], hi[a]) - ray->origin[a]);
+  ray->tmin = 0.0f;
+  ray->flags = 0;
+}
+
 void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t *cfg)
 {
   /* times come from their own stream, so the other draws of every ray
@@ -2436,6 +3127,8 @@ void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t
       if (style == 3 && chance(&rng, 0.5))
         ray->dir[2] = -ray->dir[2];
       ray->flags = 0;
+    } else if (!strcmp(kind, "rotated_planes") && scene->num_planes) {
+      plane_ray(ray, scene, &rng, lo, hi);
     } else {
       /* origin around the scene, aimed at a point inside it */
       double grow = !strcmp(kind, "bench") ? 0.0 : 0.3;
@@ -2617,6 +3310,21 @@ int xrt_brute_force(const xrt_env_t *env, const xrt_ray_t *ray, float *t_min)
 
 /* SELF-CHECKS OVER A RAY SET */
 
+typedef struct {
+  const xrt_scene_t *scene;
+  long oriented;
+} oriented_count_t;
+
+static void count_oriented(void *context, int kind, uint32_t line, int reread)
+{
+  oriented_count_t *count = context;
+  const xrt_scene_t *scene = count->scene;
+  (void)reread;
+  if (kind == XRT_VISIT_BOX && scene->oriented_lines &&
+      line < (scene->window_limit - scene->window_base) / 128 && scene->oriented_lines[line])
+    count->oriented++;
+}
+
 int xrt_check_rays(const xrt_env_t *env, const xrt_scene_t *scene, const xrt_rayset_t *rays,
                    uint32_t seed, int require_hit, int verbose, xrt_stats_t *stats)
 {
@@ -2624,6 +3332,9 @@ int xrt_check_rays(const xrt_env_t *env, const xrt_scene_t *scene, const xrt_ray
   xrt_walk_t *w = calloc(1, sizeof *w);
   xrt_resp_t cands[64], final;
   xrt_env_t slot_env = *env;
+  oriented_count_t oriented = {scene, 0};
+  w->on_visit = count_oriented;
+  w->visit_context = &oriented;
   for (int i = 0; i < rays->count; i++) {
     const xrt_ray_t *ray = &rays->rays[i];
     /* the unit picks the slots, so the self-check takes ray i to slot i mod 256 */
@@ -2687,5 +3398,14 @@ int xrt_check_rays(const xrt_env_t *env, const xrt_scene_t *scene, const xrt_ray
              w->visits);
   }
   free(w);
+  stats->oriented_visits += oriented.oriented;
+  if (scene->num_oriented)
+    printf("oriented nodes %d, %ld box visits of them, %d planes in world space\n",
+           scene->num_oriented, oriented.oriented, scene->num_planes);
+  if (oriented.oriented < scene->expect_oriented_visits) {
+    fprintf(stderr, "%ld box visits of oriented nodes, at least %ld expected\n", oriented.oriented,
+            scene->expect_oriented_visits);
+    errors++;
+  }
   return errors;
 }

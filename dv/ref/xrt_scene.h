@@ -23,6 +23,13 @@ double      xrt_cfg_num(const xrt_cfg_t *cfg, const char *key, double fallback);
 
 /* SCENE */
 
+/* A plane of an oriented child: the points x with row . x = value, row in k / 16384 */
+typedef struct {
+  int16_t row[3];
+  double value;     /* the dequantized plane, exact */
+  float anchor[3];  /* a point under the child */
+} xrt_plane_t;
+
 typedef struct {
   uint64_t window_base;
   uint64_t window_limit;
@@ -48,6 +55,13 @@ typedef struct {
   int num_triangles;
   uint64_t tlas_lines;
   uint64_t blas_lines;
+
+  /* oriented wide nodes */
+  uint8_t *oriented_lines;  /* per scene line, 1 when written as an oriented node */
+  int num_oriented;
+  long expect_oriented_visits;  /* fewest box visits of oriented nodes the ray set must make */
+  xrt_plane_t *planes;          /* planes of oriented children in world space */
+  int num_planes;
 } xrt_scene_t;
 
 typedef struct {
@@ -97,6 +111,7 @@ typedef struct {
   long motion_records;  /* motion records read */
   long motion_entered;
   long motion_bad;
+  long oriented_visits;  /* box visits of oriented wide nodes */
 } xrt_stats_t;
 
 /* Model run of a ray set with every self-check. Returns the number of errors. */

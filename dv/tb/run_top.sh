@@ -105,20 +105,24 @@ echo "$passed passed, $failed failed"
 figure() {
   [ -f "$build/$1.log" ] && sed -n "s/^FIGURE $2 //p" "$build/$1.log" | tail -n 1
 }
+# a field of the MEASURE line
+measured() {
+  [ -f "$build/$1.log" ] && sed -n "s/^MEASURE .* $2 \([^ ]*\).*/\1/p" "$build/$1.log" | tail -n 1
+}
 has_case() {
   case " $cases " in
   *" $1 "*) return 0 ;;
   esac
   return 1
 }
-# target NAME VALUE LIMIT at-least|at-most TEXT
+# target NAME VALUE LIMIT at-least|at-most|below TEXT
 target() {
   if [ -z "$2" ]; then
     echo "TARGET $1 not measured ($5)"
     unexpected=$((unexpected + 1))
     return
   fi
-  if awk -v v="$2" -v l="$3" -v k="$4" 'BEGIN { exit !((k == "at-least") ? v >= l : v <= l) }'; then
+  if awk -v v="$2" -v l="$3" -v k="$4" 'BEGIN { exit !((k == "at-least") ? v >= l : (k == "below") ? v < l : v <= l) }'; then
     echo "TARGET $1 $2, $(echo $4 | tr - " ") $3: met ($5)"
   elif [ -n "$(known_reason "target:$1")" ]; then
     echo "TARGET $1 $2, $(echo $4 | tr - " ") $3: missed, known issue ($5)"
@@ -155,6 +159,20 @@ if has_case bench && has_case bench_wide; then
   [ -n "$fp32" ] || wide=""
   target wide_rays_per_kcycle "$wide" "$fp32" at-least \
     "rays per 1,000 cycles of bench_wide against bench, node visits a ray $(figure bench_wide node_visits_per_ray) against $(figure bench node_visits_per_ray), bytes read a ray $(figure bench_wide bytes_per_ray) against $(figure bench bytes_per_ray)"
+fi
+# The oriented thin build must make fewer node visits a ray and carry at least the rays of its
+# axis-aligned build, both from this run.
+if has_case bench_thin && has_case bench_thin_aabb; then
+  aligned=$(figure bench_thin_aabb good_rays_per_kcycle)
+  oriented=$(figure bench_thin good_rays_per_kcycle)
+  [ -n "$aligned" ] || oriented=""
+  target thin_rays_per_kcycle "$oriented" "$aligned" at-least \
+    "rays per 1,000 cycles of bench_thin against bench_thin_aabb, visits a ray $(measured bench_thin visits_per_ray) against $(measured bench_thin_aabb visits_per_ray), bytes read a ray $(figure bench_thin bytes_per_ray) against $(figure bench_thin_aabb bytes_per_ray)"
+  aligned=$(figure bench_thin_aabb node_visits_per_ray)
+  oriented=$(figure bench_thin node_visits_per_ray)
+  [ -n "$aligned" ] || oriented=""
+  target thin_node_visits_per_ray "$oriented" "$aligned" below \
+    "node visits a ray of bench_thin against bench_thin_aabb"
 fi
 if has_case latency; then
   target instance_latency "$(figure latency instance_latency_max)" 40 at-most \

@@ -18,9 +18,11 @@ TB_CASES ?= blas_opaque blas_random zero_dir_planes ancestor_loop bad_rays windo
             wide_deep_tlas wide_deep_overflow wide_deep_overflow_blas wide_resume_evicted wide_reset_traffic \
             motion_random motion_turn motion_mirror motion_mirror_half motion_bad_m1 motion_wide_tlas \
             motion_fp32_tlas motion_line_share motion_resume_evicted motion_axi_error motion_reset_traffic \
-            bad_time_mix motion_latency
-TB_TARGET_CASES ?= bench bench_malformed bench_wide bench_motion
-TB_BENCH ?= bench_blas bench bench_malformed bench_wide bench_motion
+            bad_time_mix motion_latency \
+            orient_mixed orient_rotations orient_thin orient_motion orient_bad_nodes orient_reset_traffic \
+            orient_resume_evicted orient_planes
+TB_TARGET_CASES ?= bench bench_malformed bench_wide bench_motion bench_thin bench_thin_aabb
+TB_BENCH ?= bench_blas bench bench_malformed bench_wide bench_motion bench_thin bench_thin_aabb
 # scenes for the model self-check alone
 TB_MODEL_CASES ?= model_motion_mixed model_motion_turn model_motion_mirror model_motion_share model_motion_wide \
                   model_motion_bad_m1
@@ -78,7 +80,8 @@ ref-test: $(TB_BUILD)/xrt_ref_test
 TB_LONG_CASES := deep_stack bench bench_wide stack_fill_error bench_malformed wide_deep_tlas blas_opaque \
                  spill_write_late spill_write_error resume_evicted wide_resume_evicted loop_push1_limit4096 \
                  loop_push3_limit4096 wide_loop_push7_limit4096 wide_deep_stack window_spill_tlas \
-                 bench_motion motion_latency motion_resume_evicted
+                 bench_motion motion_latency motion_resume_evicted bench_thin bench_thin_aabb orient_rotations \
+                 orient_resume_evicted
 TB_RUN_ORDER = $(filter $(TB_CASES) $(TB_TARGET_CASES),$(TB_LONG_CASES)) \
                $(filter-out $(TB_LONG_CASES),$(TB_CASES) $(TB_TARGET_CASES))
 TB_STATUS = $(addprefix $(TB_BUILD)/,$(addsuffix .status,$(TB_RUN_ORDER)))
