@@ -1,4 +1,4 @@
-// Near and far planes of the eight box lanes in XF, from a node of either format.
+// Lower and upper planes of the eight box lanes in XF, from a node of either format.
 module xrt_box_dequant
   import xrt_pkg::*;
   import xrt_fp_pkg::*;
@@ -7,7 +7,6 @@ module xrt_box_dequant
     input  logic                                            clk,
     input  logic                                            in_wide,
     input  line_data_t                                      in_node,
-    input  logic       [     AXES-1:0]                      in_rcp_negative,
     output xf_t        [BOX_LANES-1:0][AXES-1:0][SIDES-1:0] plane
 );
 
@@ -54,28 +53,24 @@ module xrt_box_dequant
     end
   end
 
-  // The near plane is the hi plane when the reciprocal is negative. A wide
-  // node's hi plane rounds up and its lo plane down, so the direction follows
-  // the side.
+  // A lo plane rounds down and a hi plane up, so the box only grows. The
+  // lanes pick entry and exit by the signs of their reciprocals.
   xf_t [BOX_LANES-1:0][AXES-1:0][SIDES-1:0] prep_origin;
   qbyte_t [BOX_LANES-1:0][AXES-1:0][SIDES-1:0] prep_q;
   logic [AXES-1:0][EXP_W-1:0] prep_exponent;  // two's complement
-  logic [AXES-1:0][SIDES-1:0] prep_round_up;
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < AXES; a++) begin
       prep_exponent[a] <= in_wide ? wide_node.exponent[a] : '0;
-      prep_round_up[a][NEAR] <= in_rcp_negative[a];
-      prep_round_up[a][FAR] <= !in_rcp_negative[a];
       for (int c = 0; c < BOX_LANES; c++) begin
         if (in_wide) begin
-          prep_origin[c][a][NEAR] <= grid_origin[a];
-          prep_origin[c][a][FAR] <= grid_origin[a];
-          prep_q[c][a][NEAR] <= in_rcp_negative[a] ? q_hi[c][a] : q_lo[c][a];
-          prep_q[c][a][FAR] <= in_rcp_negative[a] ? q_lo[c][a] : q_hi[c][a];
+          prep_origin[c][a][LOWER] <= grid_origin[a];
+          prep_origin[c][a][UPPER] <= grid_origin[a];
+          prep_q[c][a][LOWER] <= q_lo[c][a];
+          prep_q[c][a][UPPER] <= q_hi[c][a];
         end else if (c < FP32_LANES) begin
-          prep_origin[c][a][NEAR] <= in_rcp_negative[a] ? fp32_hi[c][a] : fp32_lo[c][a];
-          prep_origin[c][a][FAR] <= in_rcp_negative[a] ? fp32_lo[c][a] : fp32_hi[c][a];
+          prep_origin[c][a][LOWER] <= fp32_lo[c][a];
+          prep_origin[c][a][UPPER] <= fp32_hi[c][a];
           prep_q[c][a] <= '0;
         end else begin
           prep_origin[c][a] <= '0;
@@ -94,7 +89,7 @@ module xrt_box_dequant
             .origin  (prep_origin[c][a][s]),
             .exponent(prep_exponent[a]),
             .q       (prep_q[c][a][s]),
-            .round_up(prep_round_up[a][s]),
+            .round_up(s == UPPER),
             .y       (plane[c][a][s])
         );
       end

@@ -187,8 +187,15 @@ module xrt_box_plane
 
   assign result_exp = packed_value[PACK_W-1:FRAC_W];
 
+  // The lane is not reset and takes whatever the box input holds between
+  // nodes, so in four-state simulation every check waits for known inputs.
+  logic inputs_known;
+
+  assign inputs_known = !$isunknown({origin, exponent, q, round_up});
+
   // A zero q returns the origin bit for bit, which is how FP32 planes pass.
-  assert property (@(posedge clk) q == '0 |-> ##PLANE_LAT y == $past(origin, PLANE_LAT));
+  assert property (@(posedge clk)
+      inputs_known && q == '0 |-> ##PLANE_LAT y == $past(origin, PLANE_LAT));
   // A finite FP32 origin keeps every sum inside the XF exponent range. The
   // check takes only origins that an FP32 value converts to, because the
   // input registers hold arbitrary values until reset ends.
@@ -199,7 +206,7 @@ module xrt_box_plane
        origin[XF_W-2:FRAC_W] <= XF_EXP_W'(XF_BIAS + FP32_BIAS));
 
   assert property (@(posedge clk)
-      origin_from_fp32 |-> ##RESULT_AT
+      inputs_known && origin_from_fp32 |-> ##RESULT_AT
       s2_zero || (result_exp > '0 && result_exp < (XF_EXP_W + 1)'(1023)));
   // A zero result has a zero fraction. The stage registers hold values of
   // the inputs only from RESULT_AT edges after start, so the check waits.
@@ -207,7 +214,7 @@ module xrt_box_plane
 
   assign zero_result_clean = !xf_is_zero(result) || result[FRAC_W-1:0] == '0;
 
-  assert property (@(posedge clk) 1'b1 |-> ##RESULT_AT zero_result_clean);
+  assert property (@(posedge clk) inputs_known |-> ##RESULT_AT zero_result_clean);
 `endif
 
 endmodule

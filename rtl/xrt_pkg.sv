@@ -32,7 +32,7 @@ package xrt_pkg;
       starve_period: 16,
       epoch_rays: 32,
       errlog_depth: 32,
-      box_fifo_depth: 36,
+      box_fifo_depth: 52,
       tri_fifo_depth: 64,
       xform_fifo_depth: 50
   };
@@ -51,7 +51,7 @@ package xrt_pkg;
       starve_period: 16,
       epoch_rays: 4,
       errlog_depth: 8,
-      box_fifo_depth: 36,
+      box_fifo_depth: 52,
       tri_fifo_depth: 64,
       xform_fifo_depth: 50
   };
