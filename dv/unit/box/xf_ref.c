@@ -287,3 +287,94 @@ int xf_le(xf_t a, xf_t b) {
   if (xf_is_nan(a) || xf_is_nan(b)) return 0;
   return compare(a, b) <= 0;
 }
+
+// ORIENTED NODES
+xf_t xf_from_rot(int16_t k) {
+  if (k == 0) return 0;
+  return round_xf(k < 0, (u128)(k < 0 ? -(int)k : (int)k), -14);
+}
+
+xf_t xf_pow2(int e) { return round_xf(0, 1, e); }
+
+int fp_exponent(uint32_t a) {
+  uint32_t field = (a >> 23) & 0xFF;
+  if (field != 0) return (int)field - 127;
+  return 31 - __builtin_clz(a & 0x7FFFFF) - 149;
+}
+
+// Like round_directed, with the XF range applied
+static xf_t round_xf_directed(int sign, u128 m, int e, int up) {
+  int msb = msb128(m);
+  int exponent = e + msb;
+  u128 kept;
+  if (msb <= 23) {
+    kept = m << (23 - msb);
+  } else {
+    int shift = msb - 23;
+    kept = m >> shift;
+    if ((m & (((u128)1 << shift) - 1)) != 0 && up != sign) {
+      kept++;
+      if (kept >> 24) {
+        kept >>= 1;
+        exponent++;
+      }
+    }
+  }
+  if (exponent > XF_EXP_MAX) return signed_inf(sign);
+  if (exponent < XF_EXP_MIN) return signed_zero(sign);
+  return ((xf_t)sign << 33) | ((xf_t)(exponent + XF_BIAS) << 23) | ((xf_t)kept & 0x7FFFFF);
+}
+
+// An exact zero sum takes the sign of the rounding direction unless both
+// operands are zeros of the same sign, as IEEE 754 rounds toward an infinity.
+xf_t xf_add_directed(xf_t a, xf_t b, int up) {
+  u128 sig_a, sig_b, big, small;
+  int exp_a, exp_b, distance, e;
+  if (xf_is_nan(a) || xf_is_nan(b)) return XF_QNAN;
+  if (xf_is_inf(a) && xf_is_inf(b)) return sign_of(a) == sign_of(b) ? a : XF_QNAN;
+  if (xf_is_inf(a)) return a;
+  if (xf_is_inf(b)) return b;
+  if (xf_is_zero(a) && xf_is_zero(b)) {
+    if (sign_of(a) == sign_of(b)) return signed_zero(sign_of(a));
+    return signed_zero(!up);
+  }
+  if (xf_is_zero(a)) return b;
+  if (xf_is_zero(b)) return a;
+
+  unpack(a, &sig_a, &exp_a);
+  unpack(b, &sig_b, &exp_b);
+  if (exp_b > exp_a) {
+    xf_t swap = a;
+    a = b;
+    b = swap;
+    unpack(a, &sig_a, &exp_a);
+    unpack(b, &sig_b, &exp_b);
+  }
+  distance = exp_a - exp_b;
+  if (distance <= 64) {
+    big = sig_a << distance;
+    small = sig_b;
+    e = exp_b;
+  } else {
+    big = sig_a << 66;
+    small = 1;
+    e = exp_a - 66;
+  }
+
+  if (sign_of(a) == sign_of(b)) return round_xf_directed(sign_of(a), big + small, e, up);
+  if (big > small) return round_xf_directed(sign_of(a), big - small, e, up);
+  if (small > big) return round_xf_directed(sign_of(b), small - big, e, up);
+  return signed_zero(!up);
+}
+
+xf_t xf_rcpx(xf_t a) {
+  u128 sig, numerator, quotient;
+  int e;
+  if (xf_is_nan(a)) return XF_QNAN;
+  if (xf_is_inf(a)) return signed_zero(sign_of(a));
+  if (xf_is_zero(a)) return signed_inf(sign_of(a));
+  unpack(a, &sig, &e);
+  numerator = (u128)1 << 100;
+  quotient = numerator / sig;
+  return round_xf(sign_of(a), (quotient << 1) | (numerator % sig != 0), -101 - e);
+}

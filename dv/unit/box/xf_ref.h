@@ -27,6 +27,17 @@ xf_t xf_rcp(uint32_t a);           /* rcpx(a) */
    plus infinity with up set */
 xf_t xf_dequant(uint32_t origin, int exponent, unsigned q, int up);
 
+/* Oriented nodes: rotation entry k / 16384, 2^e, a x+ b rounded toward plus
+   infinity (up set) or minus infinity, and 1/a of an XF value */
+xf_t xf_from_rot(int16_t k);
+xf_t xf_pow2(int e);
+xf_t xf_add_directed(xf_t a, xf_t b, int up);
+xf_t xf_rcpx(xf_t a);
+
+/* e with 2^e <= |a| < 2^(e+1) for a finite nonzero FP32 value, subnormals
+   included */
+int fp_exponent(uint32_t a);
+
 /* IEEE comparisons: false with a NaN, -0 equals +0 */
 int xf_lt(xf_t a, xf_t b);
 int xf_le(xf_t a, xf_t b);
