@@ -19,7 +19,7 @@ run_one() {
   trap "rm -rf '$dir'" RETURN
   rm -rf "$dir"
   mkdir -p "$dir"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
+  tar -C "$root" --exclude='./build*' --exclude=./.git -cf - . | tar -C "$dir" -xf -
   # The line number is a hint: a line that moved is found again by its text
   if [ "$(sed -n "${line}p" "$dir/$file")" != "$old" ]; then
     local matches
