@@ -107,7 +107,33 @@ module tb_sched;
   int live[longint];
   longint current_epoch;
   int epoch_rays;
-  longint held_epoch_pushes;
+  longint merges;
+  longint merged_at[int];  // slot to cycle of the merge that moved it
+
+  // Round-robin bookkeeping of a queued age ray
+  longint rivals[SLOTS];  // slots that can take its class's age picks before it
+  longint overtakes[SLOTS];  // age picks of its own class since it became visible
+  longint passed_before[SLOTS];  // the same before the merges it went through
+  longint express_passed[SLOTS];
+  bit outranked[SLOTS];  // an older class took an age pick meanwhile
+  longint lap_checks = 0;
+  longint longest_lap = 0;
+
+  // Merge coincidences
+  longint last_merge_cycle = -10;
+  longint last_merge_epoch = -1;
+  longint merge_age_picks = 0;
+  longint merge_turn_picks = 0;
+  longint merge_frees = 0;
+
+  // Waits of the long-ray phase, in picks and cycles
+  bit long_phase = 1'b0;
+  int long_rays = 0;  // slots below this hold long rays
+  longint long_settled;  // first cycle with every long ray in one class
+  longint long_waits[$];
+  longint long_wait_cycles[$];
+  longint short_waits[$];
+  longint short_wait_cycles[$];
 
   int express_queue[$];
   int direct_outstanding;
@@ -135,6 +161,7 @@ module tb_sched;
     live.delete();
     current_epoch = 0;
     epoch_rays = 0;
+    merged_at.delete();
     express_queue.delete();
     direct_outstanding = 0;
     order_outstanding = 0;
@@ -167,17 +194,45 @@ module tb_sched;
   endfunction
 
   // Epoch rule: a new ray opens the next epoch once the current one holds
-  // EPOCH_RAYS rays, unless a live ray still holds the class it would reuse.
-  function automatic void assign_epoch(int slot);
-    if (epoch_rays == EPOCH_RAYS) begin
-      if (live.exists(current_epoch - CLASSES + 1) && live[current_epoch-CLASSES+1] != 0) begin
-        held_epoch_pushes++;
-      end else begin
-        current_epoch++;
-        epoch_rays = 0;
+  // EPOCH_RAYS rays. The class the new epoch reuses joins the second-oldest
+  // class in the same cycle, so the oldest live epoch is never more than
+  // CLASSES - 1 behind.
+  function automatic void merge_reused_class();
+    longint reused = current_epoch - CLASSES;
+    longint target = reused + 1;
+    int reused_count;
+    int target_count;
+    if (!live.exists(reused)) return;
+    reused_count = live[reused];
+    live.delete(reused);
+    if (reused_count == 0) return;
+    merges++;
+    last_merge_cycle = cycle;
+    last_merge_epoch = target;
+    target_count = live.exists(target) ? live[target] : 0;
+    foreach (state[x]) begin
+      if (state[x] == IDLE) continue;
+      if (epoch_of[x] == reused) begin
+        epoch_of[x] = target;
+        merged_at[x] = cycle;
+        passed_before[x] += overtakes[x];
+        overtakes[x] = 0;
+        rivals[x] = target_count + reused_count;
+      end else if (epoch_of[x] == target) begin
+        rivals[x] += reused_count;
       end
     end
-    if (epoch_rays < EPOCH_RAYS) epoch_rays++;
+    live[target] = target_count + reused_count;
+  endfunction
+
+  function automatic void assign_epoch(int slot);
+    if (epoch_rays == EPOCH_RAYS) begin
+      current_epoch++;
+      epoch_rays = 0;
+      merge_reused_class();
+    end
+    epoch_rays++;
+    foreach (state[x]) if (state[x] != IDLE && epoch_of[x] == current_epoch) rivals[x]++;
     epoch_of[slot] = current_epoch;
     if (!live.exists(current_epoch)) live[current_epoch] = 0;
     live[current_epoch]++;
@@ -187,8 +242,7 @@ module tb_sched;
     age_checked++;
     foreach (state[x]) begin
       if (x != slot && state[x] == QUEUED && !is_express[x] && push_cycle[x] <= issue - 2) begin
-        check(!(epoch_of[x] < epoch_of[slot] || (epoch_of[x] == epoch_of[slot] && x < slot)),
-              $sformatf(
+        if (epoch_of[x] < epoch_of[slot]) check(0, $sformatf(
               "slot %0d (epoch %0d) issued at %0d before slot %0d (epoch %0d)",
               slot,
               epoch_of[slot],
@@ -196,6 +250,8 @@ module tb_sched;
               x,
               epoch_of[x]
               ));
+        if (epoch_of[x] == epoch_of[slot]) overtakes[x]++;
+        else outranked[x] = 1'b1;
       end
     end
     // An express push in the cycle of the issue already holds the age pick back.
@@ -210,6 +266,44 @@ module tb_sched;
         check(0, $sformatf("age pick at %0d ahead of express slot %0d", issue, x));
       end
     end
+  endfunction
+
+  // A ray whose class took every age pick while it waited is passed by each
+  // other ray of the class at most once, give or take the candidate register.
+  // A merge starts that count again for the rays of the reused class, which
+  // take the rotation of the class they join. The wait adds the express
+  // picks and a starvation turn for every PERIOD - 1 other picks.
+  localparam int LAP_SLACK = 2;
+  localparam int PIPE_PICKS = 4;
+
+  function automatic void check_lap(int slot, longint wait_picks, longint issue, bit turn);
+    longint age_allowed;
+    longint bound;
+    if (issue - last_merge_cycle <= 1 && last_merge_cycle - issue <= 1 &&
+        epoch_of[slot] == last_merge_epoch) begin
+      if (turn) merge_turn_picks++;
+      else merge_age_picks++;
+    end
+    if (outranked[slot]) return;
+    lap_checks++;
+    if (overtakes[slot] > longest_lap) longest_lap = overtakes[slot];
+    if (overtakes[slot] > rivals[slot] - 1 + LAP_SLACK) check(0, $sformatf(
+          "slot %0d (epoch %0d) passed by %0d age picks of its class, %0d rays in it",
+          slot,
+          epoch_of[slot],
+          overtakes[slot],
+          rivals[slot]
+          ));
+    age_allowed = passed_before[slot] + rivals[slot] - 1 + LAP_SLACK + PIPE_PICKS;
+    bound = age_allowed + express_passed[slot] +
+        (age_allowed + express_passed[slot] + PERIOD + PERIOD - 2) / (PERIOD - 1);
+    if (wait_picks > bound) check(0, $sformatf(
+          "slot %0d (epoch %0d) waited %0d picks with its class first, bound %0d",
+          slot,
+          epoch_of[slot],
+          wait_picks,
+          bound
+          ));
   endfunction
 
   // BURST BOOKKEEPING
@@ -289,6 +383,7 @@ module tb_sched;
         if (wait_picks > max_wait) max_wait = wait_picks;
 
         if (is_express[s]) begin
+          foreach (state[x]) if (state[x] == QUEUED && !is_express[x]) express_passed[x]++;
           if (wait_picks > max_express_wait) max_express_wait = wait_picks;
           check(wait_picks <= express_limit[s], $sformatf(
                 "express slot %0d waited %0d picks, bound %0d", s, wait_picks, express_limit[s]));
@@ -346,6 +441,16 @@ module tb_sched;
             end else begin
               check_age(s, issue);
             end
+            check_lap(s, wait_picks, issue, number % PERIOD == 0);
+          end
+          if (long_phase && long_settled >= 0 && push_cycle[s] >= long_settled) begin
+            if (s < long_rays) begin
+              long_waits.push_back(wait_picks);
+              long_wait_cycles.push_back(cycle - push_cycle[s]);
+            end else begin
+              short_waits.push_back(wait_picks);
+              short_wait_cycles.push_back(cycle - push_cycle[s]);
+            end
           end
         end
         burst_pick(s);
@@ -362,6 +467,11 @@ module tb_sched;
           check(state[s] == FLIGHT, "push of a slot that is not in flight");
         end
         state[s] = QUEUED;
+        rivals[s] = live[epoch_of[s]];
+        overtakes[s] = 0;
+        passed_before[s] = 0;
+        express_passed[s] = 0;
+        outranked[s] = 1'b0;
         request[s] = push.req;
         push_cycle[s] = cycle;
         push_pick_count[s] = picks;
@@ -388,6 +498,10 @@ module tb_sched;
         check(state[s] != QUEUED, "free of a queued slot");
         if (state[s] == FLIGHT) live[epoch_of[s]]--;
         else unpushed_frees++;
+        if (merged_at.exists(s)) begin
+          if (merged_at[s] == cycle) merge_frees++;
+          merged_at.delete(s);
+        end
         state[s] = IDLE;
       end
     end
@@ -732,18 +846,21 @@ module tb_sched;
     check(burst_turns >= 3, "burst: fewer than three starvation turns");
   endtask
 
-  // An old ray stays live while thousands of new rays pass, so the epoch
-  // counter reaches the class the old ray holds and must not wait there.
+  // An old ray stays live while thousands of new rays pass, so the wheel
+  // reaches the class the old ray holds again and again. Each time the old
+  // ray joins the second-oldest class, and its picks must still come first.
   task automatic phase_epoch();
-    longint stuck_epoch;
-    longint epochs_before;
+    longint merges_before;
+    longint start_epoch;
     $display("epoch rule with a long-lived ray");
     restart(1'b1);
+    merges_before = merges;
     @(negedge clk);
     drive_push(0, 1'b1, 1'b0);
     @(negedge clk);
     idle_inputs();
     cycles(4);
+    start_epoch = current_epoch;
     frozen[0] = 1'b1;
     push_percent = 90;
     express_percent = 5;
@@ -764,23 +881,21 @@ module tb_sched;
         random_traffic = 1'b1;
       end
     end
-    check(held_epoch_pushes > 0, "epoch counter never reached the held class");
-    stuck_epoch = current_epoch;
+    check(current_epoch > start_epoch + 2 * CLASSES, "epochs did not turn the wheel twice");
     drain("epoch held");
-    // release the old ray, the epochs move on
+
+    // release the old ray
     while (state[0] != FLIGHT) cycles(1);
     @(negedge clk);
     free_valid = 1'b1;
     free_slot  = '0;
     @(negedge clk);
     idle_inputs();
-    epochs_before  = current_epoch;
     random_traffic = 1'b1;
     cycles(3000);
     drain("epoch released");
-    check(current_epoch > stuck_epoch + 2, "epochs did not advance after the old ray ended");
-    $display("epoch held at %0d for %0d new rays, now %0d", stuck_epoch, held_epoch_pushes,
-             current_epoch);
+    $display("old ray joined the second-oldest class %0d times over %0d epochs",
+             merges - merges_before, current_epoch - start_epoch);
   endtask
 
   task automatic push_one(int slot, bit first, bit express);
@@ -861,6 +976,252 @@ module tb_sched;
     drain("unpushed random");
   endtask
 
+  function automatic string wait_summary(input longint waits[$]);
+    longint sorted[$];
+    sorted = waits;
+    if (sorted.size() == 0) return "no picks";
+    sorted.sort();
+    return $sformatf("median %0d, 99th percentile %0d, maximum %0d over %0d picks",
+                     sorted[sorted.size()/2], sorted[(sorted.size()*99)/100],
+                     sorted[sorted.size()-1], sorted.size());
+  endfunction
+
+  function automatic bit long_rays_share_class();
+    for (int s = 1; s < long_rays; s++) if (epoch_of[s] != epoch_of[0]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Long rays hold most slots across several turns of the wheel while short
+  // rays cycle through the rest. The long rays are pushed with the fetch
+  // unit stalled and come back within a few cycles of each pick, and a push
+  // is made every cycle, so their class keeps far more ready rays than the
+  // picks can serve. A quarter of the pushes start short rays, mostly on the
+  // express lane, so new rays keep turning the wheel.
+  task automatic phase_long_rays();
+    int order[$];
+    longint due[SLOTS];
+    bit due_set[SLOTS];
+    int visits_left[SLOTS];
+    int length = SLOTS > 64 ? 16384 : 8000;
+    longint epoch_start;
+    longint checks_before;
+    longint merges_before;
+    $display("long rays across turns of the wheel");
+    restart(1'b0);
+    pick_ready = 1'b0;
+    long_rays = SLOTS * 25 / 32;
+    long_settled = -1;
+    long_waits.delete();
+    long_wait_cycles.delete();
+    short_waits.delete();
+    short_wait_cycles.delete();
+    foreach (due_set[s]) due_set[s] = 1'b0;
+
+    // long rays first, in random slot order
+    for (int s = 0; s < long_rays; s++) order.push_back(s);
+    order.shuffle();
+    foreach (order[i]) begin
+      @(negedge clk);
+      idle_inputs();
+      drive_push(order[i], 1'b1, 1'b0);
+    end
+    @(negedge clk);
+    idle_inputs();
+    epoch_start = current_epoch;
+    merges_before = merges;
+
+    // Issue times are known again once the output registers have drained,
+    // and a ray that waited through the stall is left out of the lap check.
+    pick_ready = 1'b1;
+    cycles(8);
+    issue_total = picks;
+    foreach (state[s]) if (state[s] == QUEUED) outranked[s] = 1'b1;
+    strict = 1'b1;
+    long_phase = 1'b1;
+    checks_before = lap_checks;
+
+    for (int step = 0; step < length; step++) begin
+      automatic int returning = -1;
+      automatic int ending = -1;
+      automatic int ties = 0;
+      @(negedge clk);
+      idle_inputs();
+      if (long_settled < 0 && long_rays_share_class()) long_settled = cycle;
+
+      // return times
+      foreach (state[s]) begin
+        if (state[s] == QUEUED) due_set[s] = 1'b0;
+        else if (state[s] == FLIGHT && !due_set[s]) begin
+          due_set[s] = 1'b1;
+          due[s] = cycle + 1 + $urandom % 4;
+        end
+      end
+
+      // a new short ray on a quarter of the cycles
+      if ($urandom % 4 == 0) begin
+        for (int s = long_rays; s < SLOTS; s++) begin
+          if (state[s] == IDLE) begin
+            ties++;
+            if ($urandom % ties == 0) returning = s;
+          end
+        end
+      end
+
+      // else the earliest return
+      if (returning < 0) begin
+        foreach (state[s]) begin
+          if (state[s] != FLIGHT || due[s] > cycle || (s >= long_rays && visits_left[s] == 0))
+            continue;
+          if (returning < 0 || due[s] < due[returning]) returning = s;
+        end
+      end
+      if (returning >= 0) begin
+        if (state[returning] == IDLE) begin
+          visits_left[returning] = $urandom % 3;
+          drive_push(returning, 1'b1, $urandom % 8 != 0);
+        end else if (returning < long_rays) begin
+          drive_push(returning, 1'b0, 1'b0);
+        end else begin
+          visits_left[returning]--;
+          drive_push(returning, 1'b0, $urandom % 4 != 0);
+        end
+        due_set[returning] = 1'b0;
+      end
+
+      // a finished short ray ends
+      for (int s = long_rays; s < SLOTS; s++) begin
+        if (ending < 0 && s != returning && state[s] == FLIGHT && visits_left[s] == 0 &&
+            due[s] <= cycle)
+          ending = s;
+      end
+      if (ending >= 0) begin
+        free_valid = 1'b1;
+        free_slot  = slot_t'(ending);
+      end
+    end
+    long_phase = 1'b0;
+    drain("long rays");
+
+    check(long_settled >= 0, "long rays: never gathered in one class");
+    check(current_epoch - epoch_start >= 3 * CLASSES, $sformatf(
+          "long rays: the wheel turned %0d epochs, fewer than three turns",
+          current_epoch - epoch_start));
+    check(long_waits.size() > length / 8, "long rays: too few long-ray picks");
+    check(lap_checks - checks_before > length / 8, "long rays: too few waits checked in their class");
+    $display("long rays: %0d epochs, %0d merges, one class from cycle %0d, %0d waits checked in their class",
+             current_epoch - epoch_start, merges - merges_before, long_settled,
+             lap_checks - checks_before);
+    $display("long rays, wait in picks: %s", wait_summary(long_waits));
+    $display("long rays, wait in cycles: %s", wait_summary(long_wait_cycles));
+    $display("short rays, wait in picks: %s", wait_summary(short_waits));
+    $display("short rays, wait in cycles: %s", wait_summary(short_wait_cycles));
+  endtask
+
+  // MERGE MEETS
+  // Slots 0 to EPOCH_RAYS - 1 hold the oldest class and slot EPOCH_RAYS the
+  // second-oldest. New rays cycle through the slots above.
+
+  function automatic longint rays_taken();
+    return current_epoch * EPOCH_RAYS + epoch_rays;
+  endfunction
+
+  function automatic int idle_cycler();
+    int choices[$];
+    for (int s = EPOCH_RAYS + 1; s < SLOTS; s++) if (state[s] == IDLE) choices.push_back(s);
+    if (choices.size() == 0) return -1;
+    return choices[$urandom%choices.size()];
+  endfunction
+
+  // New rays through the cycler slots until the count is reached, each
+  // freed once picked. The old rays stay in flight.
+  task automatic new_rays_until(input longint total);
+    bit busy = 1'b1;
+    while (busy) begin
+      automatic int slot = -1;
+      @(negedge clk);
+      idle_inputs();
+      busy = rays_taken() < total;
+      for (int s = EPOCH_RAYS + 1; s < SLOTS; s++) begin
+        if (state[s] == QUEUED) busy = 1'b1;
+        if (state[s] == FLIGHT && !free_valid) begin
+          free_valid = 1'b1;
+          free_slot  = slot_t'(s);
+          busy = 1'b1;
+        end
+      end
+      if (rays_taken() < total) begin
+        slot = idle_cycler();
+        if (slot >= 0) drive_push(slot, 1'b1, 1'b0);
+      end
+    end
+  endtask
+
+  // Old rays come back the cycle after their pick, except slot 0, which is
+  // kept in flight. Every few cycles a new ray is pushed among them.
+  task automatic old_rays_ready(input int count, input int new_every);
+    repeat (count) begin
+      automatic int slot = -1;
+      @(negedge clk);
+      idle_inputs();
+      if (new_every > 0 && $urandom % new_every == 0) slot = idle_cycler();
+      if (slot >= 0) begin
+        drive_push(slot, 1'b1, 1'b0);
+      end else begin
+        for (int s = 1; s <= EPOCH_RAYS; s++) if (slot < 0 && state[s] == FLIGHT) slot = s;
+        if (slot >= 0) drive_push(slot, 1'b0, 1'b0);
+      end
+    end
+  endtask
+
+  // The merge meets the push of the new ray that causes it and the free of a
+  // merged ray, while the merged class holds every ready ray, so that an age
+  // pick or a starvation turn of that class falls in the same cycle. The
+  // offset moves the merge across the pick pipeline and the starvation
+  // period. A further turn of the wheel then checks that the merged rays
+  // still come ahead of new rays.
+  task automatic phase_merge_meets();
+    longint age_before = merge_age_picks;
+    longint turn_before = merge_turn_picks;
+    longint free_before = merge_frees;
+    $display("merge with an age pick, a turn, a free and a new ray");
+    for (int offset = 0; offset < PERIOD + 6; offset++) begin
+      automatic longint merges_before;
+      automatic int slot;
+      restart(1'b1);
+      for (int s = 0; s <= EPOCH_RAYS; s++) begin
+        @(negedge clk);
+        idle_inputs();
+        drive_push(s, 1'b1, 1'b0);
+      end
+      new_rays_until(CLASSES * EPOCH_RAYS);
+      while (state[0] != FLIGHT) cycles(1);
+      old_rays_ready(EPOCH_RAYS + offset, 0);
+
+      // the new ray turns the wheel onto the oldest class, slot 0 ends
+      @(negedge clk);
+      idle_inputs();
+      merges_before = merges;
+      slot = idle_cycler();
+      drive_push(slot, 1'b1, 1'b0);
+      free_valid = 1'b1;
+      free_slot  = '0;
+      @(negedge clk);
+      idle_inputs();
+      check(merges == merges_before + 1, $sformatf("offset %0d: the new ray merged no class", offset));
+      old_rays_ready(8, 0);
+
+      // next turn of the wheel, then the merged rays against new ones
+      new_rays_until((CLASSES + 1) * EPOCH_RAYS + 2);
+      old_rays_ready(2 * EPOCH_RAYS + 8, 3);
+      drain("merge meets");
+    end
+    $display("merge meets: %0d age picks, %0d turns and %0d frees of the merged class at a merge",
+             merge_age_picks - age_before, merge_turn_picks - turn_before, merge_frees - free_before);
+    check(merge_age_picks > age_before, "merge meets: no age pick of the merged class at a merge");
+    check(merge_turn_picks > turn_before, "merge meets: no turn for the merged class at a merge");
+    check(merge_frees - free_before == PERIOD + 6, "merge meets: a merged slot was not freed at its merge");
+  endtask
+
   // Reset in the middle of traffic, then pushes from the first cycle.
   task automatic phase_reset();
     $display("reset under traffic");
@@ -896,12 +1257,14 @@ module tb_sched;
     idle_inputs();
     pick_ready = 1'b0;
     foreach (frozen[s]) frozen[s] = 1'b0;
-    held_epoch_pushes = 0;
+    merges = 0;
     model_reset();
     cycles(3);
     if (SLOTS < 8) begin
       phase_random(1'b1, RANDOM_CYCLES);
       phase_random(1'b0, RANDOM_CYCLES);
+      phase_long_rays();
+      phase_merge_meets();
     end else begin
       phase_unpushed();
       phase_random(1'b1, RANDOM_CYCLES);
@@ -914,16 +1277,20 @@ module tb_sched;
       phase_starvation();
       phase_epoch();
       phase_random(1'b0, RANDOM_CYCLES);
+      phase_long_rays();
+      phase_merge_meets();
       phase_reset();
     end
-    // The directed phases name slots up to 7, so the 4-slot build runs the
-    // random phases alone, which have no bursts and fewer idle frees.
+    // The 4-slot build skips the directed phases that name slots up to 7, so
+    // it sees no bursts and fewer idle frees.
     if (errors != 0 || total_picks < 10000 || age_checked < 5000 || turn_picks == 0 ||
+        lap_checks < 5000 || merges < 100 ||
         unpushed_frees < (SLOTS < 8 ? 100 : 1000) ||
         (SLOTS >= 8 && (burst_gap_checks < 4 || burst_chain_checks < 4)) ||
         express_cycle_checks < 1000) begin
       $fatal(1, "FAIL: %0d errors, %0d picks, %0d age checks, %0d turns, %0d unpushed frees",
              errors, total_picks, age_checked, turn_picks, unpushed_frees,
+             ", %0d merges, %0d class waits checked", merges, lap_checks,
              ", %0d burst gap checks, %0d burst chain checks, %0d express cycle checks",
              burst_gap_checks, burst_chain_checks, express_cycle_checks);
     end
@@ -932,6 +1299,8 @@ module tb_sched;
         total_picks, age_checked, turn_picks, bypass_seen, max_wait, unpushed_frees);
     $display("PASS: longest express wait %0d picks, %0d express cycle checks, %0d burst gap checks",
              max_express_wait, express_cycle_checks, burst_gap_checks);
+    $display("PASS: %0d merges, %0d waits checked in their class, at most %0d passed by their class",
+             merges, lap_checks, longest_lap);
     $finish;
   end
 
