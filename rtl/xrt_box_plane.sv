@@ -194,16 +194,18 @@ module xrt_box_plane
   assign inputs_known = !$isunknown({origin, exponent, q, round_up});
 
   // A zero q returns the origin bit for bit, which is how FP32 planes pass.
-  assert property (@(posedge clk)
-      inputs_known && q == '0 |-> ##PLANE_LAT y == $past(origin, PLANE_LAT));
+  assert property (@(posedge clk) inputs_known && q == '0 |-> ##PLANE_LAT y == $past(
+      origin, PLANE_LAT
+  ));
   // A finite FP32 origin keeps every sum inside the XF exponent range. The
   // check takes only origins that an FP32 value converts to, because the
   // input registers hold arbitrary values until reset ends.
   logic origin_from_fp32;
 
-  assign origin_from_fp32 = xf_is_zero(origin) ||
-      (origin[XF_W-2:FRAC_W] >= XF_EXP_W'(XF_BIAS - 149) &&
-       origin[XF_W-2:FRAC_W] <= XF_EXP_W'(XF_BIAS + FP32_BIAS));
+  assign origin_from_fp32 = xf_is_zero(
+      origin
+  ) || (origin[XF_W-2:FRAC_W] >= XF_EXP_W'(XF_BIAS - 149) &&
+        origin[XF_W-2:FRAC_W] <= XF_EXP_W'(XF_BIAS + FP32_BIAS));
 
   assert property (@(posedge clk)
       inputs_known && origin_from_fp32 |-> ##RESULT_AT

@@ -175,21 +175,29 @@ module xrt_xf_add_dir
 `ifndef SYNTHESIS
   // ASSERTIONS
   // A NaN comes only from a NaN operand or from infinities of opposite signs.
+  // Idle cycles carry whatever the pipe input holds, unknown in four-state
+  // simulation, so the checks take known inputs only.
+  logic inputs_known;
   logic nan_inputs;
   logic finite_inputs;
 
+  assign inputs_known = !$isunknown({a, b});
   assign nan_inputs = a_nan || b_nan || (a_inf && b_inf && a[XF_W-1] != b[XF_W-1]);
   assign finite_inputs = !a_nan && !b_nan && !a_inf && !b_inf;
 
-  assert property (@(posedge clk) nan_inputs |-> ##XF_ADD_LAT y == XF_QNAN);
-  assert property (@(posedge clk) !nan_inputs |-> ##XF_ADD_LAT !xf_is_nan(y));
-  assert property (@(posedge clk) xf_is_zero(result) |-> result[FRAC_W-1:0] == '0);
+  assert property (@(posedge clk) inputs_known && nan_inputs |-> ##XF_ADD_LAT y == XF_QNAN);
+  assert property (@(posedge clk) inputs_known && !nan_inputs |-> ##XF_ADD_LAT !xf_is_nan(y));
+  assert property (@(posedge clk) !$isunknown(
+      result
+  ) && xf_is_zero(
+      result
+  ) |-> result[FRAC_W-1:0] == '0);
   // Finite operands never give an infinity on the side the rounding points away from.
   logic inf_against_rounding;
 
   assign inf_against_rounding = xf_is_inf(y) && y[XF_W-1] == ROUND_UP;
 
-  assert property (@(posedge clk) finite_inputs |-> ##XF_ADD_LAT !inf_against_rounding);
+  assert property (@(posedge clk) inputs_known && finite_inputs |-> ##XF_ADD_LAT !inf_against_rounding);
 `endif
 
 endmodule

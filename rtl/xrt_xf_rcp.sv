@@ -92,9 +92,13 @@ module xrt_xf_rcp
        magnitude[XF_W-2:FRAC_W] == XF_EXP_W'(XF_BIAS - 1));
 
   assert property (@(posedge clk) ##FP_RCP_LAT !$isunknown(magnitude) |-> magnitude_in_range);
-  assert property (@(posedge clk) xf_is_nan(a) |-> ##XF_RCP_LAT y == XF_QNAN);
-  assert property (@(posedge clk) !xf_is_nan(a) |-> ##XF_RCP_LAT !xf_is_nan(y));
-  assert property (@(posedge clk) xf_is_zero(result) |-> result[FRAC_W-1:0] == '0);
+  assert property (@(posedge clk) !$isunknown(a) && xf_is_nan(a) |-> ##XF_RCP_LAT y == XF_QNAN);
+  assert property (@(posedge clk) !$isunknown(a) && !xf_is_nan(a) |-> ##XF_RCP_LAT !xf_is_nan(y));
+  assert property (@(posedge clk) !$isunknown(
+      result
+  ) && xf_is_zero(
+      result
+  ) |-> result[FRAC_W-1:0] == '0);
 `endif
 
 endmodule

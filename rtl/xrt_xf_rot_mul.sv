@@ -136,15 +136,19 @@ module xrt_xf_rot_mul
   // ASSERTIONS
   localparam int RESULT_AT = XF_ROT_MUL_LAT - 1;  // edges from an input to its stage 3 values
 
+  // Idle cycles carry whatever the pipe input holds, unknown in four-state
+  // simulation, so the checks take known inputs only.
+  logic inputs_known;
   logic nan_inputs;
   logic finite_inputs;
 
+  assign inputs_known = !$isunknown({a, r});
   assign nan_inputs = fp_is_nan(a) || (fp_is_inf(a) && r == '0);
   assign finite_inputs = !fp_is_nan(a) && !fp_is_inf(a);
 
-  assert property (@(posedge clk) nan_inputs |-> ##XF_ROT_MUL_LAT y == XF_QNAN);
-  assert property (@(posedge clk) !nan_inputs |-> ##XF_ROT_MUL_LAT !xf_is_nan(y));
-  assert property (@(posedge clk) finite_inputs && !fp_is_zero(
+  assert property (@(posedge clk) inputs_known && nan_inputs |-> ##XF_ROT_MUL_LAT y == XF_QNAN);
+  assert property (@(posedge clk) inputs_known && !nan_inputs |-> ##XF_ROT_MUL_LAT !xf_is_nan(y));
+  assert property (@(posedge clk) inputs_known && finite_inputs && !fp_is_zero(
       a
   ) && r != '0 |-> ##RESULT_AT packed_exp >= result_exp_t'(XF_BIAS - 163) &&
       packed_exp <= result_exp_t'(XF_BIAS + 128));
