@@ -118,6 +118,24 @@ bad_time_mix               10% malformed rays, bad times among them, over static
 motion_latency             a few rays at a time over static and motion records, latency
                            of BLAS entry by record kind and of BLAS exit
 bench_motion               the benchmark with every instance in motion, random times
+orient_mixed               oriented and axis-aligned wide nodes with FP32 nodes, in the
+                           TLAS and in wide, FP32 and mixed BLASes
+orient_rotations           random, stretched, singular, zero, identity, permutation and
+                           extreme rotations, rotations with the flag clear
+orient_thin                bundles of thin strips at random angles, every wide node
+                           oriented, some strips non-opaque
+orient_motion              oriented wide TLAS over static and motion instances bounded
+                           in the rotated frame over their motion
+orient_bad_nodes           corrupted oriented nodes in a wide TLAS and its BLASes
+orient_reset_traffic       oriented TLAS and BLASes under backpressure, two resets in
+                           mid-traffic
+orient_resume_evicted      candidates in oriented BLASes resumed after other rays
+                           evicted their lines
+orient_planes              origins on the planes of oriented children, directions in
+                           those planes with +0 and -0 world components
+bench_thin                 thin-strip benchmark with oriented BLAS nodes
+bench_thin_aabb            the same triangles, topology and rays, every node
+                           axis-aligned
 =========================  =========================================================
 
 The reference model has no timing. Where the specification lets timing
@@ -360,6 +378,12 @@ instance_latency_starved  at most 40    motion_latency   the same, over the samp
                                                          starvation pick in the wait
 exit_latency_uncontended  at most 4     motion_latency   maximum uncontended cycles from
                                                          BLAS exit to next TLAS lookup
+thin_rays_per_kcycle      at least the  bench_thin       rays per 1,000 cycles
+                          figure of
+                          bench_thin_aabb
+thin_node_visits_per_ray  below the     bench_thin       node visits per ray
+                          figure of
+                          bench_thin_aabb
 ========================  ============  ===============  ==================================
 
 The latency monitor marks a BLAS exit as uncontended when no other express
@@ -381,6 +405,13 @@ visits per ray and bytes read per ray. Node visits per cycle is the wrong
 measure for the wide build, because it reads fewer node lines per ray while
 the record and triangle reads stay. Its target is therefore that it carries
 at least the rays per 1,000 cycles of bench, measured in the same run.
+
+bench_thin and bench_thin_aabb build one scene of thin strips twice, with
+oriented BLAS nodes and with every node axis-aligned, from the same
+triangles, topology and rays. The oriented build must make fewer node visits
+per ray and carry at least the rays per 1,000 cycles of the axis-aligned
+build in the same run. The model counts the box visits of oriented nodes,
+and a case whose ``expect_min_oriented`` is not reached fails.
 
 bench_motion runs the benchmark with every instance a motion record and
 random ray times. It has no target, and the report prints its rays per
