@@ -363,3 +363,80 @@ two changed the plan and the third needs no change, and each has its run.
        replay is at most one cycle late, and the collision is checked to
        happen); case ``motion_latency``, whose four-beat records make the
        collision likelier.
+
+The plan of oriented boxes for thin geometry, with the scheduler's merge of
+age classes that fixes the benchmark's drain, was reviewed the same way
+before its RTL, by a reader who had no part in it. Three faults were found
+and none in the arithmetic of oriented nodes. Each changed the plan. The
+last two rows come from a measurement of release 1.2 and from the box unit
+test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Long rays hold 200 slots while short rays cycle through the other 56
+       and end after about 50 cycles. The wheel turns every 32 short rays,
+       and each merge moves the long rays on, until all 200 share the oldest
+       class. With the lowest ready slot picked first inside a class and
+       more demand from that class than the picks it gets, the highest slots
+       are served only by starvation turns (up to 4,096 picks).
+     - medium
+     - Within a class a rotating pointer picks round-robin. The epoch counts
+       only rays that take a slot, so intake-bad rays never turn the wheel.
+     - scheduler unit test, long-ray phase (waits bounded, class order
+       against the testbench's age reference); proofs ``sched order`` and
+       ``order_epoch1``; ``make test``: case ``bench`` with its wait
+       distribution
+   * - Epoch 7, slot 40 is the ready candidate of class 0 (the oldest) and
+       slot 3 that of class 1. The 32nd allocation turns the wheel and
+       rewrites slot 40 to class 1 at the same edge, while class 0's
+       register still names slot 40. Slot 40 can then issue twice, the
+       second time while not ready, or class 0's stale candidate is taken
+       as the newest ray.
+     - low
+     - A registered candidate of the reused class moves with its slot into
+       the second-oldest class's register in the merge cycle, with its
+       pointer.
+     - scheduler unit test, merge phase (merge in the cycle of an age pick
+       of the merged class, a starvation turn, a free of a merged slot and a
+       push); assertions ``no_issue_unready`` and ``cand_in_class``; proofs
+       ``sched order`` and ``order_epoch1``; cover task ``cover_slots4``
+       and cover points ``c_age_merge``, ``c_age_merge_two_candidates``,
+       ``c_age_merge_pick``
+   * - At three stages a multiply or add and up to ten a reciprocal, the
+       slope reciprocals are ready about 15 cycles after today's slab
+       multiply would start, the six-candidate extremes add a compare level,
+       and the planes, ready at cycle 3, must wait too. The plan's 12 stages
+       and its area had no room for that or for the delay line.
+     - low
+     - The pipe grows from 16 to 32 stages. The line waits in a 16-stage
+       delay line of flops and is dequantized just ahead of the subtract,
+       the axis-aligned operands wait alike, and the result FIFO and the
+       credits grow from 36 to 52 entries.
+     - ``make synth`` of the box and of the whole top; ``make test``: case
+       ``bench`` at 0.8 visits a cycle or more with the longer pipe; box
+       unit test (latency checked against BOX_LAT)
+   * - In the benchmark's drain the age epoch stays held by a few old rays
+       and up to 180 new rays share the newest class, whose ties go to the
+       lowest ready slot, so a late ray in a high slot waits about 1,600
+       cycles a pick (release 1.2, 0.820 visits a cycle against 0.855).
+     - medium
+     - The merge of the reused class and the round-robin pointer above.
+     - ``make test``: case ``bench`` (visits a cycle and the wait from ready
+       to pick before and after, README Measured results)
+   * - A rotation of 45 degrees about z and a direction whose rotated
+       component is exactly zero in exact arithmetic but not after rounding.
+       A single reciprocal of the rounded component gives a finite exit from
+       a thin slab far along the ray, while the exact ray stays in it.
+     - high
+     - Two slopes, the rounded component plus and minus its error bound
+       rounded outward, so such an axis has two entries and no exit.
+     - box unit test, directed oriented cases (exact zero after rotation,
+       a nonzero rounding of a zero component, thin slabs far along the
+       ray, zero slopes of each sign) and the float64 check on every
+       oriented child; ``make ref-test``: the model's directed checks
