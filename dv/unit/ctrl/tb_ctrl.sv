@@ -7,7 +7,7 @@ module tb_ctrl;
   localparam int NUM_PERF = 8;
   localparam int NUM_CODES = 17;
   localparam int CODE_BAD_TIME = 16;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
 
   // REGISTER MAP
 
@@ -393,7 +393,7 @@ module tb_ctrl;
     apb_read(CTRL, rdata);
     check(rdata == 32'h1, "CTRL reset value");
     apb_read(VERSION, rdata);
-    check(rdata == 32'h0001_0002, "VERSION value");
+    check(rdata == 32'h0001_0003, "VERSION value");
     apb_read(VISIT_LIMIT, rdata);
     check(rdata == 32'd4096, "VISIT_LIMIT reset value");
     foreach (mapped[i]) begin
