@@ -47,7 +47,7 @@ run_case() {
       code=1
     else
       timeout 900 $FOUR_STATE_SIM "$build" tb_top "$seed" -f rtl/xrt_top.f -f rtl/xrt_macros_sim.f \
-        dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_cover.sv dv/tb/tb_top.sv \
+        dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_waits.sv dv/tb/tb_cover.sv dv/tb/tb_top.sv \
         dv/ref/xrt_ref.c dv/ref/xrt_scene.c dv/tb/xrt_tb_dpi.c -Idv/ref +case="$config" > "$log" 2>&1
       code=$?
     fi
@@ -135,6 +135,13 @@ target() {
 
 if has_case bench; then
   target visits_per_cycle "$(figure bench visits_per_cycle)" 0.8 at-least "node visits per cycle, case bench"
+  # scheduler wait from ready to pick, no target
+  if [ -z "$(figure bench pick_wait_max)" ]; then
+    echo "MEASURE pick_wait not measured (ready to pick at the scheduler, case bench)"
+    unexpected=$((unexpected + 1))
+  else
+    echo "MEASURE pick_wait median $(figure bench pick_wait_median), 99th percentile $(figure bench pick_wait_p99), max $(figure bench pick_wait_max) cycles over $(figure bench pick_wait_samples) picks (ready to pick at the scheduler, case bench)"
+  fi
   for kind in instance exit; do
     limit=40
     [ $kind = exit ] && limit=4

@@ -32,7 +32,7 @@ TB_VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TB_CC := gcc
 TB_CFLAGS := -std=gnu11 -O2 -g -Wall -Wextra -ffp-contract=off $(if $(TB_RING_ONLY),-DXRT_RING_ONLY)
 TB_REF_SRC := dv/ref/xrt_ref.c dv/ref/xrt_scene.c
-TB_SV := dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_reads.sv dv/tb/tb_top.sv
+TB_SV := dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_waits.sv dv/tb/tb_reads.sv dv/tb/tb_top.sv
 TB_SV += dv/tb/tb_cover.sv
 # The C++ files are compiled one by one, not grouped, so that the build spreads
 # over the job limit. Code that runs once (constructors, initial values and

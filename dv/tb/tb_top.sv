@@ -769,6 +769,17 @@ module tb_top;
       .transform_valid(u_dut.u_fetch.xform_valid),
       .starve_pick    (u_dut.u_sched.take_starve)
   );
+
+  // ready to pick at the scheduler
+  tb_waits u_waits (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(u_dut.sched_push_valid),
+      .push      (u_dut.sched_push),
+      .pick_valid(u_dut.pick_valid),
+      .pick_ready(u_dut.pick_ready),
+      .pick      (u_dut.pick)
+  );
 `endif
 
   // STATE
@@ -1229,6 +1240,7 @@ module tb_top;
 `ifndef XRT_GATE_NETLIST
     errors += u_latency.report(tb_cfg("latency_check", 0) != 0,
                                tb_cfg("latency_targets", 0) != 0);
+    u_waits.report();
 `endif
     tb_summary();
     errors += tb_errors();
