@@ -6,7 +6,9 @@ eight-wide nodes, mixed freely in one hierarchy, tests one node and two
 triangles a cycle, and moves rays into instance space with a 3x4 transform
 while the world ray stays stored for an exact restore. An instance can move
 during the frame, and its matrix is then interpolated at each ray's own
-time. One clock, 384 MHz on ASAP7. The RTL is SystemVerilog in `rtl/`.
+time. A wide node can carry a rotation, so that thin parts at an angle get
+boxes that fit them. One clock, 384 MHz on ASAP7. The RTL is SystemVerilog
+in `rtl/`.
 
 Test command: `make ci`
 
@@ -39,7 +41,10 @@ Test command: `make ci`
   complement 1 - time for the interpolation.
 - The scheduler picks one ready ray a cycle. BLAS entries and exits wait in
   an express order ahead of the age classes and are picked in the order they
-  were made ready, with a starvation turn every 16th pick for the rest.
+  were made ready, with a starvation turn every 16th pick for the rest. The
+  oldest age class with a ready ray wins, and its rays are picked in
+  rotation. Rays that outlive a whole turn of the eight classes merge into
+  the oldest, so a few long rays never stop the classes from turning.
 - The node cache holds 32 KB in four ways of 128-byte lines, with 128 miss
   registers that merge same-line misses, out-of-order AXI IDs, replay of
   filled lines to every waiter, and a window check before any request.
@@ -51,10 +56,15 @@ Test command: `make ci`
   neither overflows nor underflows. A wide node's 8-bit planes are
   dequantized against its own grid and rounded outward, so every box
   contains the exact box of the node's numbers. Each interval is widened by
-  2^-20 and the entered children are sorted by entry distance.
+  2^-20 and the entered children are sorted by entry distance. For an
+  oriented node the pipe first rotates the ray once, with bounds on the
+  rounding of the rotation and two directed slopes per axis, so the test
+  stays conservative against the exactly rotated ray.
 - A wide node (128 bytes) holds an FP32 grid origin, three 8-bit exponents,
   a valid mask, six 8-bit planes and a reference for each of eight children.
-  Bit 29 of an internal-node reference selects the format.
+  Bit 29 of an internal-node reference selects the format. A wide node may
+  also hold a 3x3 rotation in 16-bit fixed point and a flag, and its child
+  boxes are then boxes in the rotated frame.
 - The triangle pipeline runs two watertight testers a cycle, recomputes any
   edge function that comes out exactly zero, and handles culling, opacity
   flags and in-order resolution of a line's two triangles.
@@ -79,6 +89,41 @@ The interface is specified in `doc/interface.rst`. The design review table is
 `doc/protocol_models.rst`, the test plan with its cover points and coverage
 in `doc/test_plan.rst`, and the proofs in `doc/proofs.rst`. Tool versions and
 which tool runs each step are in `tools/README.rst`.
+
+## Release 1.3
+
+This is release 1.3, and the VERSION register reads 0x00010003. It adds
+oriented boxes for thin geometry to release 1.2. A wide node with bit 0 of
+byte 114 set is oriented, and bytes 96 to 113 then hold a rotation R in
+signed 16-bit fixed point with 14 fraction bits. Its eight child boxes are
+boxes in the frame of R. The box pipeline rotates the ray's origin and
+direction in the extended format, bounds the rounding of that rotation from
+the exponents of the ray's largest components, and tests each axis with two
+origins and two slopes rounded outward, so a rotated direction component
+that is exactly zero never makes the ray leave a thin slab. FP32 nodes and
+wide nodes without the flag are tested as before, bit for bit. The box
+pipeline is 32 stages long instead of 16, and its result FIFO holds 52
+entries instead of 36. Fetch, traversal control, the stack and the result
+record did not change.
+
+Bytes 96 to 127 of a wide node were ignored in release 1.2, so a release
+1.2 hierarchy must keep bit 0 of byte 114 clear in its wide nodes, or they
+are read as oriented (interface specification, section Format change from
+release 1.2).
+
+The scheduler's age rule changed. When the class given to new rays moves on
+to a class that still holds rays, those rays join the second-oldest class
+in the same cycle, and within a class the slots are picked in rotation
+instead of lowest first (interface specification, section Where requests
+meet). Release 1.2 held the classes while a few old rays lived, so up to
+180 new rays shared one class and the highest of them waited for
+starvation turns, which slowed the end of the benchmark.
+
+The four-state simulator now also runs the return, scheduler and stack
+unit tests in `make test`, and the commands of the team's tools are all in
+`tools/`.
+
+FIGURES_13
 
 ## Release 1.2
 
@@ -183,41 +228,45 @@ with one top-level case. The full list is in `dv/tests/known_issues.txt`.
 | `model` | the Murphi protocol models (outside CI) |
 | `synth` | synthesis and timing of the whole top at the slow corner (outside CI) |
 | `pnr` | synthesis, layout and netlist equivalence of each of the twelve units (outside CI) |
+| `test-top-four-state` | the top-level cases in the four-state simulator (outside CI) |
 | `gate-test`, `gate-reset` | the synthesized whole top in four-state simulation (outside CI) |
 
 ## Measured results
 
-Every figure below names the make target that produced it. The release 1.2
-column comes from the release 1.2 RTL, and the release 1.1 column keeps the
+Every figure below names the make target that produced it. The release 1.3
+column comes from the release 1.3 RTL, and the release 1.2 column keeps the
 figures as they were measured on that release. Targets are the customer's
 requirements. The `test` figures come from a full run of the top-level
-cases on a plain build. The instrumented build of `coverage` starts from
-other random register values, so its cycle counts differ slightly.
+cases on a plain build. The instrumented build of `coverage` runs the same
+cases with coverage counters, and its cycle counts differ slightly.
 
-| measurement | release 1.2 | release 1.1 | target | make target |
+| measurement | release 1.3 | release 1.2 | target | make target |
 | --- | --- | --- | --- | --- |
-| node visits per cycle, 4,096 random rays, 1,024 instances, FP32 nodes | 0.820 (0.830 in the instrumented run); the run ends with a drain of its last rays, see other:bench-tail | 0.855 | at least 0.8, met | `test` (case `bench`) |
-| rays per 1,000 cycles, the same scene and rays in wide nodes, against FP32 nodes | 22.44 against 17.30 (node visits a ray 25.73 against 35.90, bytes read a ray 743 against 1,400) | 22.47 against 18.03 | at least the FP32 build's, met | `test` (cases `bench_wide`, `bench`) |
-| good-ray throughput with 10% malformed rays, bad times among them | 18.04 against 17.30 good rays per 1,000 cycles (ratio 1.043) | 17.95 against 18.03 (ratio 0.996) | loss at most 10%, met | `test` (case `bench_malformed`) |
-| rays per 1,000 cycles, the same scene and rays with every instance in motion, against static | 13.22 against 17.30 (bytes read a ray 2,209 against 1,400) | none | none, reported | `test` (cases `bench_motion`, `bench`) |
-| node visits per cycle, single BLAS (information) | not run | not run | none | `bench` |
-| instance record to first BLAS lookup, no load | at most 38 cycles; uncontended maxima of 40 for static records, 38 for motion records and 40 with a starvation pick in the express ray's wait | at most 36 | at most 40, met | `test` (cases `latency`, `motion_latency`) |
-| BLAS exit to next TLAS lookup, no load | 3 cycles; uncontended maximum 4 | 3 | at most 4, met | `test` (cases `latency`, `motion_latency`) |
-| the same two under the benchmark's load | entry: median 43, 99th percentile 65, maximum 211; exit: median 5, 99th percentile 9, maximum 33 | entry maximum 146, exit maximum 20 | reported, see known issues | `test` (case `bench`) |
-| top-level cases, bit-exact against the reference model | 75 of 75 | 61 of 61 | all | `test` |
-| unit and top-level test targets | 14 of 14 | 14 of 14 | all | `test` |
+| node visits per cycle, 4,096 random rays, 1,024 instances, FP32 nodes | 0.833 (233,181 cycles; 0.832 in an instrumented run) | 0.820 (236,830 cycles) | at least 0.8, met | `test` (case `bench`) |
+| wait of a ray from ready to pick at the scheduler, case bench | median 5, 99th percentile 1,165, maximum 1,667 cycles | median 5, 99th percentile 1,440, maximum 1,982 cycles (measured on the release 1.2 RTL with the release 1.3 testbench) | none, reported | `test` (case `bench`) |
+| rays per 1,000 cycles, the same scene and rays in wide nodes, against FP32 nodes | 22.30 against 17.57 (node visits a ray 25.73 against 35.90, bytes read a ray 742 against 1,396) | 22.44 against 17.30 | at least the FP32 build's, met | `test` (cases `bench_wide`, `bench`) |
+| rays per 1,000 cycles of the thin scene, oriented against axis-aligned wide nodes | 18.83 against 9.66 (node visits a ray 27.12 against 32.84, visits a ray 44.81 against 80.08, bytes read a ray 840 against 2,285) | none | at least the axis-aligned build's, with fewer node visits a ray, met | `test` (cases `bench_thin`, `bench_thin_aabb`) |
+| good-ray throughput with 10% malformed rays, bad times among them | 17.87 against 17.57 good rays per 1,000 cycles (ratio 1.017) | ratio 1.043 | loss at most 10%, met | `test` (case `bench_malformed`) |
+| rays per 1,000 cycles, the same scene and rays with every instance in motion, against static | 13.34 against 17.57 (bytes read a ray 2,208 against 1,396) | 13.22 against 17.30 | none, reported | `test` (cases `bench_motion`, `bench`) |
+| node visits per cycle, single BLAS (information) | 0.459 | not run | none | `bench` |
+| instance record to first BLAS lookup, no load | at most 38 cycles; uncontended maxima of 39 for static records, 38 for motion records and 39 with a starvation pick in the express ray's wait | at most 38; 40, 38 and 40 | at most 40, met | `test` (cases `latency`, `motion_latency`) |
+| BLAS exit to next TLAS lookup, no load | 3 cycles; uncontended maximum 4 | 3; 4 | at most 4, met | `test` (cases `latency`, `motion_latency`) |
+| the same two under the benchmark's load | entry: median 43, 99th percentile 64, maximum 159; exit: median 5, 99th percentile 9, maximum 22 | entry maximum 211, exit maximum 33 | reported, see known issues | `test` (case `bench`) |
+| top-level cases, bit-exact against the reference model | CASES_13 | 75 of 75 | all | `test` |
+| unit and top-level test targets | TARGETS_13 | 14 of 14 | all | `test` |
 | lint of the shipped file list, Verilator -Wall and slang | clean | clean | clean | `lint` |
 | latches, combinational loops, undriven or multiply driven nets | none | none | none | `elab` |
-| line and branch coverage of `rtl/` | 97.3% of line points (759 of 780), 99.2% of branch points (976 of 984) | 97.4%, 99.3% | 90% each, met | `coverage` |
-| cover points of the test plan | 91 of 92, the other (`c_fill_dead_block`) a known issue with the reason it cannot be reached | 80 of 81 | all | `coverage` |
-| proofs at small sizes | 34 of 34 tasks pass, the fetch and miss-register proofs with the motion record as a third read shape | 34 of 34 | all | `formal` |
-| mutants (deliberate one-line faults, each against its test) | 49 rows: 48 killed, 1 waived (m42, a default that every reader overwrites); m48 survived a first run and is killed since the traversal unit test takes a motion reference | 40 rows: 39 killed, 1 waived | at most 2 waived | `mutants` |
-| Murphi protocol models | 11 of 11 pass (the longest 153 s), three of them with the motion record | 8 of 8 | all | `model` |
-| timing at the ASAP7 slow corner, whole top flattened | met with 22 ps to spare by the layout estimate; 939,581 cells; netlist before repair -785.6 ps on the stack's event stage | met with 66 ps; 864,898 cells; -304.9 ps on the box, -298.1 ps on the stack | 2.604 ns | `synth` |
-| unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no router violation and no slew, capacitance or fanout violation, meet setup and hold at both corners and are proved equal; nine laid out again on release 1.2 (worst WC setup +96.4 ps on xrt_fetch, worst BC hold +5.2 ps on xrt_xform) | 12 of 12 (+61.6 ps, +5.1 ps) | every unit | `pnr` |
-| synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (23,092 cycles, 186 s) | passes (23,089 cycles) | pass | `gate-test` |
+| line and branch coverage of `rtl/` | COV_13 | 97.3%, 99.2% | 90% each | `coverage` |
+| cover points of the test plan | CP_13 | 91 of 92 | all | `coverage` |
+| proofs at small sizes | FORMAL_13 | 34 of 34 | all | `formal` |
+| mutants (deliberate one-line faults, each against its test) | MUT_13 | 49 rows: 48 killed, 1 waived | at most 2 waived | `mutants` |
+| Murphi protocol models | not run on release 1.3, whose change does not touch fetch or the stack | 11 of 11 | all | `model` |
+| timing at the ASAP7 slow corner, whole top flattened | met with 42 ps to spare by the layout estimate, on a rotation multiply of the box pipe; 1,052,185 cells; netlist before repair -732.9 ps on the stack's event stage, a high-fanout net (other:timing-margin) | met with 22 ps; 939,581 cells; -785.6 ps | 2.604 ns | `synth` |
+| unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no router violation and no slew, capacitance or fanout violation, meet setup and hold at both corners and are proved equal; six laid out again on release 1.3 (worst WC setup +125.7 ps on xrt_fetch, worst BC hold +5.2 ps on xrt_xform) | 12 of 12 (+96.4 ps, +5.2 ps) | every unit | `pnr` |
+| top-level cases in the four-state simulator | latency, bad_rays and ancestor_loop pass (66 s, 21 s and 22 s) | not run | pass | `test-top-four-state` |
+| synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (23,145 cycles, 172 s) | passes (23,092 cycles) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known, VERSION read | passes (37 cycles) | passes | pass | `gate-reset` |
-| `make ci` on a clean clone with `.ci/run`, 8 cores | 5 of 5 checks in 21 minutes (1,273 s; coverage 1,173 s, formal 722 s, mutants 1,271 s) | 22 minutes (1,284 s) | about 30 minutes, met | `ci` |
+| `make ci` on a clean clone with `.ci/run`, 8 cores | CI_13 | 21 minutes (1,273 s) | about 30 minutes | `ci` |
 
 ### Throughput and the node cache
 
@@ -254,20 +303,18 @@ not built.
 | half read, not installed, bottom TLAS nodes as next victim (`--inst=none --inst-half --leaf=lru`) | 70.90% | 56,548 | 29.2 | 0.858 |
 
 `make bench` also splits the RTL's line reads by kind and cause, through a
-monitor in the testbench. The table below was measured on release 1.0, and
-`make bench` was not run again on release 1.1.
+monitor in the testbench. The table below was measured on release 1.3.
 
 | kind | lookups | hits | line reads | first reference | after eviction | other | bytes |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| TLAS node | 71,774 | 40,598 | 18,437 | 341 | 18,096 | 0 | 2,359,936 |
-| instance record (64-byte half) | 28,257 | 0 | 24,513 | 512 | 0 | 24,001 | 1,568,832 |
-| BLAS node | 76,526 | 64,500 | 5,121 | 93 | 5,028 | 0 | 655,488 |
-| triangle line | 20,779 | 8,052 | 8,619 | 207 | 8,412 | 0 | 1,103,232 |
+| TLAS node | 71,784 | 40,570 | 18,702 | 341 | 18,361 | 0 | 2,393,856 |
+| instance record (64-byte half) | 28,252 | 0 | 24,470 | 512 | 0 | 23,958 | 1,566,080 |
+| BLAS node | 76,497 | 64,745 | 5,055 | 93 | 4,962 | 0 | 647,040 |
+| triangle line | 20,767 | 8,065 | 8,670 | 207 | 8,463 | 0 | 1,109,760 |
 | stack fill | | | 1 | | | | 32 |
 
 No read follows a resume. The records' "other" reads are re-reads of records
-that are never installed. The read bus is busy in 177,735 of the 234,043
-cycles in which a node read waits (76%).
+that are never installed.
 
 We ran the cache model on the wide build's traces before any RTL of the
 format existed, with the built policy (`make bench`). Case `bench_wide`
@@ -286,6 +333,8 @@ model. The RTL rows are from `make test`, and their line reads from
 | wide nodes (`bench_wide`), RTL release 1.1 | 25.73 | 38.25 | 9.0 | 742 | model only | 0.859 | 22.47 |
 | FP32 nodes (`bench`), RTL release 1.2 | 35.90 | 47.44 | not run | 1,400 | model only | 0.820 | 17.30 |
 | wide nodes (`bench_wide`), RTL release 1.2 | 25.73 | 38.25 | not run | 743 | model only | 0.858 | 22.44 |
+| FP32 nodes (`bench`), RTL release 1.3 | 35.90 | 47.44 | 13.9 | 1,396 | model only | 0.833 | 17.57 |
+| wide nodes (`bench_wide`), RTL release 1.3 | 25.73 | 38.25 | 9.0 | 742 | model only | 0.853 | 22.30 |
 
 In the cache model the wide build reads 4,654 TLAS node lines instead of 19,028, and the
 half-line record reads become the largest part of its traffic. A wide visit
@@ -318,6 +367,22 @@ reads 64, and its TLAS boxes hold every pose between the two ends, so a ray
 makes more visits. It gives 13.22 rays per 1,000 cycles against 17.30 for
 the static build. No target applies to it, and the 0.8 visits per cycle
 target stays on the static benchmark.
+
+Case `bench_thin` builds 256 instances of BLASes of thin strips, in bundles
+of nearly parallel strips at random angles, with every BLAS node oriented,
+and `bench_thin_aabb` builds the same triangles, topology and rays with
+every node axis-aligned. The oriented build makes 27.12 node visits a ray
+against 32.84 and 44.81 visits of every kind against 80.08, because a box
+that follows a strip lets few rays into it, and it reads 840 bytes a ray
+against 2,285. It gives 18.83 rays per 1,000 cycles against 9.66.
+
+The scheduler's new age rule moved case bench from 236,830 to 230,034
+cycles (0.820 to 0.845 visits per cycle) on the release 1.2 box pipe, and
+the 16 more box stages of release 1.3 bring it to 233,181 (0.833). The
+longest waits from ready to pick are those of rays in the age classes, and
+express rays wait at most 29 cycles. The run still ends with a drain of a
+few long rays, now set by the miss chain of the last of them rather than
+by the scheduler (other:bench-tail).
 
 The loaded latency maxima in Measured results come from express rays that
 wait behind other express rays, starvation turns and replay deliveries. The
@@ -361,27 +426,32 @@ kind. The known issues list the figures.
 | unit | WC setup / hold (ps) | BC setup / hold (ps) | cells | hold buffers | macros | area, standard cells / core (um2) | router violations | netlist equal to RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | xrt_mem_port | 301.3 / 18.7 | 404.2 / 11.8 | 4,738 | 1,005 | 0 | 566 / 1,779 | 0 | yes |
-| xrt_ctrl | 206.1 / 21.6 | 311.2 / 14.8 | 15,509 | 0 | 0 | 2,218 / 4,112 | 0 | yes |
-| xrt_sched | 406.8 / 43.7 | 712.8 / 14.1 | 27,978 | 211 | 2 | 3,544 + 562 macros / 7,762 | 0 | yes |
+| xrt_ctrl | 207.9 / 31.3 | 312.5 / 16.0 | 15,528 | 9 | 0 | 2,223 / 4,136 | 0 | yes |
+| xrt_sched | 374.4 / 27.0 | 695.0 / 14.4 | 39,207 | 110 | 2 | 4,663 + 562 macros / 9,948 | 0 | yes |
 | xrt_return | 241.2 / 34.5 | 329.2 / 7.3 | 25,789 | 1,987 | 8 | 3,616 + 2,247 macros / 10,655 | 0 | yes |
-| xrt_trav | 179.7 / 20.6 | 316.4 / 8.7 | 39,934 | 4,854 | 26 | 5,463 + 6,742 macros / 31,200 | 0 | yes |
+| xrt_trav | 127.0 / 38.8 | 292.7 / 8.9 | 45,389 | 10,359 | 26 | 5,879 + 6,742 macros / 31,200 | 0 | yes |
 | xrt_intake | 203.7 / 21.6 | 316.3 / 9.1 | 49,799 | 6,099 | 0 | 6,987 / 12,410 | 0 | yes |
 | xrt_raystore | 258.2 / 38.7 | 331.4 / 7.2 | 11,448 | 3,129 | 42 | 1,446 + 11,798 macros / 48,589 | 0 | yes |
-| xrt_box | 307.2 / 29.2 | 888.1 / 8.6 | 228,698 | 7,909 | 0 | 31,112 / 58,447 | 0 | yes |
+| xrt_box | 242.3 / 37.6 | 1121.5 / 8.4 | 369,519 | 31,694 | 0 | 49,864 / 91,331 | 0 | yes |
 | xrt_stack | 230.5 / 30.1 | 318.1 / 9.9 | 110,025 | 1,198 | 20 | 15,175 + 5,618 macros / 38,763 | 0 | yes |
-| xrt_fetch | 96.4 / 10.9 | 163.2 / 13.4 | 136,466 | 3,023 | 12 | 18,939 + 23,621 macros / 112,743 | 0 | yes |
+| xrt_fetch | 125.7 / 21.3 | 183.8 / 13.4 | 137,173 | 3,824 | 12 | 19,102 + 23,621 macros / 112,743 | 0 | yes |
 | xrt_xform | 173.3 / 15.1 | 887.8 / 5.2 | 204,944 | 5,579 | 0 | 28,002 / 52,943 | 0 | yes |
-| xrt_tri | 184.1 / 16.4 | 1071.3 / 5.1 | 196,194 | 5,209 | 0 | 27,432 / 52,114 | 0 | yes |
+| xrt_tri | 184.5 / 26.2 | 1127.9 / 5.3 | 196,865 | 6,110 | 0 | 27,500 / 52,089 | 0 | yes |
 
 Every figure is from `make pnr-unit PNR_UNIT=unit`, and `make pnr` runs
-all twelve. The nine units whose RTL or types changed in release 1.2 were
-laid out on the release 1.2 RTL. xrt_mem_port keeps the figures of its
-release 1.0 layout, because neither its RTL nor the types it uses changed
-since. xrt_box and xrt_tri keep their release 1.1 layouts. Their only
-source change is the FP32 adder's new stage parameter, whose default keeps
-the registers and logic of release 1.1, and they were not laid out again.
-xrt_box was laid out before a change of two assertions of its plane adder,
-which synthesis does not read. Cell counts are those of the routed netlist,
+all twelve. The six units whose RTL, types or configured sizes changed in
+release 1.3 were laid out on the release 1.3 RTL: xrt_box (rotation front
+end), xrt_sched (age rule), xrt_ctrl (VERSION), xrt_fetch and xrt_trav (box
+result FIFO of 52 entries and the ray direction to the box pipe), and
+xrt_tri, whose layout was from release 1.1 although its FP adder gained a
+stage parameter in release 1.2. The box and fetch layouts ran before a
+last change of the assertions of four FP blocks of the box pipe, which
+synthesis does not read, and the triangle, scheduler and control layouts
+ran before the box pipe and its result FIFO changed, which those units do
+not read. xrt_intake,
+xrt_raystore, xrt_return, xrt_stack and xrt_xform keep their release 1.2
+layouts and xrt_mem_port its release 1.0 layout, because neither their RTL
+nor the types and sizes they use changed since. Cell counts are those of the routed netlist,
 hold buffers included, and no pin of any unit is past its maximum slew,
 capacitance or fanout. The BC figures are the same when each routed unit is
 timed on the kit's own FF files. The equivalence checker compares each
