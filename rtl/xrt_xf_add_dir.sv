@@ -187,11 +187,12 @@ module xrt_xf_add_dir
 
   assert property (@(posedge clk) inputs_known && nan_inputs |-> ##XF_ADD_LAT y == XF_QNAN);
   assert property (@(posedge clk) inputs_known && !nan_inputs |-> ##XF_ADD_LAT !xf_is_nan(y));
-  assert property (@(posedge clk) !$isunknown(
-      result
-  ) && xf_is_zero(
-      result
-  ) |-> result[FRAC_W-1:0] == '0);
+  // A zero result has a zero fraction, once the pipe holds input values
+  logic zero_result_clean;
+
+  assign zero_result_clean = $isunknown(result) || !xf_is_zero(result) || result[FRAC_W-1:0] == '0;
+
+  assert property (@(posedge clk) ##(XF_ADD_LAT-1) zero_result_clean);
   // Finite operands never give an infinity on the side the rounding points away from.
   logic inf_against_rounding;
 

@@ -94,11 +94,12 @@ module xrt_xf_rcp
   assert property (@(posedge clk) ##FP_RCP_LAT !$isunknown(magnitude) |-> magnitude_in_range);
   assert property (@(posedge clk) !$isunknown(a) && xf_is_nan(a) |-> ##XF_RCP_LAT y == XF_QNAN);
   assert property (@(posedge clk) !$isunknown(a) && !xf_is_nan(a) |-> ##XF_RCP_LAT !xf_is_nan(y));
-  assert property (@(posedge clk) !$isunknown(
-      result
-  ) && xf_is_zero(
-      result
-  ) |-> result[FRAC_W-1:0] == '0);
+  // A zero result has a zero fraction, once the pipe holds input values
+  logic zero_result_clean;
+
+  assign zero_result_clean = $isunknown(result) || !xf_is_zero(result) || result[FRAC_W-1:0] == '0;
+
+  assert property (@(posedge clk) ##FP_RCP_LAT zero_result_clean);
 `endif
 
 endmodule

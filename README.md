@@ -123,7 +123,10 @@ The four-state simulator now also runs the return, scheduler and stack
 unit tests in `make test`, and the commands of the team's tools are all in
 `tools/`.
 
-FIGURES_13
+Lint, test, elab, coverage, formal, mutants, synth, the layouts of the
+changed units and the gate-level runs pass on release 1.3, with the figures
+in Measured results. None of the known issues is a wrong result, a lost
+response or a hang.
 
 ## Release 1.2
 
