@@ -185,8 +185,14 @@ module xrt_xf_add_dir
   assign nan_inputs = a_nan || b_nan || (a_inf && b_inf && a[XF_W-1] != b[XF_W-1]);
   assign finite_inputs = !a_nan && !b_nan && !a_inf && !b_inf;
 
+  // Function calls stay out of the properties, which the coverage build
+  // cannot instrument.
+  logic y_nan;
+
+  assign y_nan = xf_is_nan(y);
+
   assert property (@(posedge clk) inputs_known && nan_inputs |-> ##XF_ADD_LAT y == XF_QNAN);
-  assert property (@(posedge clk) inputs_known && !nan_inputs |-> ##XF_ADD_LAT !xf_is_nan(y));
+  assert property (@(posedge clk) inputs_known && !nan_inputs |-> ##XF_ADD_LAT !y_nan);
   // A zero result has a zero fraction, once the pipe holds input values
   logic zero_result_clean;
 

@@ -92,8 +92,19 @@ module xrt_xf_rcp
        magnitude[XF_W-2:FRAC_W] == XF_EXP_W'(XF_BIAS - 1));
 
   assert property (@(posedge clk) ##FP_RCP_LAT !$isunknown(magnitude) |-> magnitude_in_range);
-  assert property (@(posedge clk) !$isunknown(a) && xf_is_nan(a) |-> ##XF_RCP_LAT y == XF_QNAN);
-  assert property (@(posedge clk) !$isunknown(a) && !xf_is_nan(a) |-> ##XF_RCP_LAT !xf_is_nan(y));
+  // Function calls stay out of the properties, which the coverage build
+  // cannot instrument. Idle cycles carry whatever the pipe input holds, so
+  // the checks take known inputs only.
+  logic a_known_nan;
+  logic a_known_number;
+  logic y_nan;
+
+  assign a_known_nan = !$isunknown(a) && xf_is_nan(a);
+  assign a_known_number = !$isunknown(a) && !xf_is_nan(a);
+  assign y_nan = xf_is_nan(y);
+
+  assert property (@(posedge clk) a_known_nan |-> ##XF_RCP_LAT y == XF_QNAN);
+  assert property (@(posedge clk) a_known_number |-> ##XF_RCP_LAT !y_nan);
   // A zero result has a zero fraction, once the pipe holds input values
   logic zero_result_clean;
 

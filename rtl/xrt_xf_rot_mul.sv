@@ -146,12 +146,20 @@ module xrt_xf_rot_mul
   assign nan_inputs = fp_is_nan(a) || (fp_is_inf(a) && r == '0);
   assign finite_inputs = !fp_is_nan(a) && !fp_is_inf(a);
 
+  // Function calls stay out of the properties, which the coverage build
+  // cannot instrument.
+  logic y_nan;
+  logic range_checked;
+  logic exp_in_range;
+
+  assign y_nan = xf_is_nan(y);
+  assign range_checked = inputs_known && finite_inputs && !fp_is_zero(a) && r != '0;
+  assign exp_in_range = packed_exp >= result_exp_t'(XF_BIAS - 163) &&
+      packed_exp <= result_exp_t'(XF_BIAS + 128);
+
   assert property (@(posedge clk) inputs_known && nan_inputs |-> ##XF_ROT_MUL_LAT y == XF_QNAN);
-  assert property (@(posedge clk) inputs_known && !nan_inputs |-> ##XF_ROT_MUL_LAT !xf_is_nan(y));
-  assert property (@(posedge clk) inputs_known && finite_inputs && !fp_is_zero(
-      a
-  ) && r != '0 |-> ##RESULT_AT packed_exp >= result_exp_t'(XF_BIAS - 163) &&
-      packed_exp <= result_exp_t'(XF_BIAS + 128));
+  assert property (@(posedge clk) inputs_known && !nan_inputs |-> ##XF_ROT_MUL_LAT !y_nan);
+  assert property (@(posedge clk) range_checked |-> ##RESULT_AT exp_in_range);
 `endif
 
 endmodule
