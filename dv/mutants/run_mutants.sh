@@ -35,7 +35,7 @@ run_one() {
     echo "$id NO_BUILD $file:$line"
     return
   fi
-  timeout 900 make -C "$dir" --no-print-directory BUILD="$root/$dir/build" FAIL_FAST=1 "$test" >> "$log" 2>&1
+  timeout 2400 make -C "$dir" --no-print-directory BUILD="$root/$dir/build" FAIL_FAST=1 "$test" >> "$log" 2>&1
   local rc=$?
   if [ $rc -eq 124 ]; then
     echo "$id TIMEOUT $test"
