@@ -418,30 +418,39 @@ random ray times. It has no target, and the report prints its rays per
 1,000 cycles and bytes read per ray beside those of bench. Node visits per
 cycle stays a target of bench alone.
 
-Two runs of ``make test-top`` on the release 1.2 RTL, before the whole
-release was merged, passed all 75 cases (71 cases and 4 benchmark cases)
-and gave the same figures.
+A run of ``make test`` on the release 1.3 RTL passed 84 of the 85 cases
+(75 cases and 10 benchmark cases). Case wide_deep_tlas stopped on the
+assertion of the XF reciprocal that a zero result has a zero fraction,
+which checked the pipe's random start-up state. The check now waits for
+the pipe to fill, and the case passes. The figures of that run:
 
 =====================================  ===============  ================
 Figure                                 Case             Value
 =====================================  ===============  ================
-node visits per cycle                  bench            0.820
-rays per 1,000 cycles                  bench            17.30
-rays per 1,000 cycles                  bench_motion     13.22
-bytes read per ray                     bench            1,400.3
-bytes read per ray                     bench_motion     2,208.6
+node visits per cycle                  bench            0.833
+rays per 1,000 cycles                  bench            17.57
+rays per 1,000 cycles                  bench_wide       22.30
+rays per 1,000 cycles                  bench_motion     13.34
+rays per 1,000 cycles                  bench_thin       18.83
+rays per 1,000 cycles                  bench_thin_aabb  9.66
+node visits per ray                    bench_thin       27.12
+node visits per ray                    bench_thin_aabb  32.84
+bytes read per ray                     bench            1,395.7
+bytes read per ray                     bench_motion     2,207.9
+wait from ready to pick, median        bench            5
+wait from ready to pick, max           bench            1,667
 instance record to BLAS lookup, max    latency          38
-static record, uncontended max         motion_latency   40 (206 samples)
-motion record, uncontended max         motion_latency   38 (335 samples)
-with a starvation pick, max            motion_latency   40 (6 samples)
+static record, uncontended max         motion_latency   39
+motion record, uncontended max         motion_latency   38
+with a starvation pick, max            motion_latency   39
 BLAS exit, uncontended max             motion_latency   4
 =====================================  ===============  ================
 
-A run with the coverage instruments, on another state of the same RTL,
-also passed all 75 cases and met every target above, with 39 cycles in
-case latency. Its top-level cases alone reached 96.9% of the line points
-and 98.6% of the branch points of ``rtl/`` and hit every testbench cover
-point, the new ones included.
+A run with the coverage instruments passed 84 of the 85 cases and met
+every target above. Case orient_resume_evicted found 4 resumed candidates
+whose line had been evicted, against its minimum of 5. Its scene now has
+twice the rays and four times the instances, and it then found 30 in the
+instrumented build.
 
 Testbench cover points
 ----------------------
