@@ -123,9 +123,13 @@ The four-state simulator now also runs the return, scheduler and stack
 unit tests in `make test`, and the commands of the team's tools are all in
 `tools/`.
 
-Lint, test, elab, coverage, formal, mutants, synth, the layouts of the
-changed units and the gate-level runs pass on release 1.3, with the figures
-in Measured results. None of the known issues is a wrong result, a lost
+Lint, elab, formal, synth, the layouts of the changed units and the
+gate-level runs pass on release 1.3, with the figures in Measured results.
+A rehearsal of make ci found a check of the XF reciprocal that read the
+pipe's start-up state, assertions that the instrumented build rejects, a
+resume case one evicted line short and a mutant build past the runner's
+time limit. Each was fixed and its test run again alone, and make ci was
+not run again in full. None of the known issues is a wrong result, a lost
 response or a hang.
 
 ## Release 1.2
@@ -255,21 +259,21 @@ cases with coverage counters, and its cycle counts differ slightly.
 | instance record to first BLAS lookup, no load | at most 38 cycles; uncontended maxima of 39 for static records, 38 for motion records and 39 with a starvation pick in the express ray's wait | at most 38; 40, 38 and 40 | at most 40, met | `test` (cases `latency`, `motion_latency`) |
 | BLAS exit to next TLAS lookup, no load | 3 cycles; uncontended maximum 4 | 3; 4 | at most 4, met | `test` (cases `latency`, `motion_latency`) |
 | the same two under the benchmark's load | entry: median 43, 99th percentile 64, maximum 159; exit: median 5, 99th percentile 9, maximum 22 | entry maximum 211, exit maximum 33 | reported, see known issues | `test` (case `bench`) |
-| top-level cases, bit-exact against the reference model | CASES_13 | 75 of 75 | all | `test` |
-| unit and top-level test targets | TARGETS_13 | 14 of 14 | all | `test` |
+| top-level cases, bit-exact against the reference model | 85 cases: a plain run passed 84, and wide_deep_tlas, which stopped on a check of the XF reciprocal over the pipe's start-up state, passes since the check waits for the pipe to fill; the instrumented run passed 84, and orient_resume_evicted, one evicted line short, passes (30 against at least 5) since its scene grew (test plan, Results) | 75 of 75 | all | `test` |
+| unit and top-level test targets | 14 targets: the plain run failed the control unit test, which still expected the release 1.2 VERSION, and test-top (the case above); both pass since | 14 of 14 | all | `test` |
 | lint of the shipped file list, Verilator -Wall and slang | clean | clean | clean | `lint` |
 | latches, combinational loops, undriven or multiply driven nets | none | none | none | `elab` |
-| line and branch coverage of `rtl/` | COV_13 | 97.3%, 99.2% | 90% each | `coverage` |
-| cover points of the test plan | CP_13 | 91 of 92 | all | `coverage` |
-| proofs at small sizes | FORMAL_13 | 34 of 34 | all | `formal` |
-| mutants (deliberate one-line faults, each against its test) | MUT_13 | 49 rows: 48 killed, 1 waived | at most 2 waived | `mutants` |
+| line and branch coverage of `rtl/` | 97.5% of line points (829 of 850), 98.7% of branch points (1,036 of 1,050), without the box and FP unit tests, whose instrumented builds then failed on assertion properties with function calls and pass since | 97.3%, 99.2% | 90% each | `coverage` |
+| cover points of the test plan | 102 of 103, the other (`c_fill_dead_block`) a known issue with the reason it cannot be reached | 91 of 92 | all | `coverage` |
+| proofs at small sizes | 37 of 37 tasks pass, three of them new scheduler tasks with the merge of age classes (one at 4 slots) | 34 of 34 | all | `formal` |
+| mutants (deliberate one-line faults, each against its test) | 59 rows: 57 killed, 1 waived (m42); m30 ran past the runner's 900 s wall-clock limit while its build took 894 s on the loaded machine, and the limit is now 2,400 s; the ten new rows were each killed when run alone | 49 rows: 48 killed, 1 waived | at most 2 waived | `mutants` |
 | Murphi protocol models | not run on release 1.3, whose change does not touch fetch or the stack | 11 of 11 | all | `model` |
 | timing at the ASAP7 slow corner, whole top flattened | met with 42 ps to spare by the layout estimate, on a rotation multiply of the box pipe; 1,052,185 cells; netlist before repair -732.9 ps on the stack's event stage, a high-fanout net (other:timing-margin) | met with 22 ps; 939,581 cells; -785.6 ps | 2.604 ns | `synth` |
 | unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no router violation and no slew, capacitance or fanout violation, meet setup and hold at both corners and are proved equal; six laid out again on release 1.3 (worst WC setup +125.7 ps on xrt_fetch, worst BC hold +5.2 ps on xrt_xform) | 12 of 12 (+96.4 ps, +5.2 ps) | every unit | `pnr` |
 | top-level cases in the four-state simulator | latency, bad_rays and ancestor_loop pass (66 s, 21 s and 22 s) | not run | pass | `test-top-four-state` |
 | synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (23,145 cycles, 172 s) | passes (23,092 cycles) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known, VERSION read | passes (37 cycles) | passes | pass | `gate-reset` |
-| `make ci` on a clean clone with `.ci/run`, 8 cores | CI_13 | 21 minutes (1,273 s) | about 30 minutes | `ci` |
+| `make ci` on a clean clone with `.ci/run`, 8 cores | a rehearsal .ci/run on a clean clone took 62 minutes and failed coverage and mutants for the causes above, which were fixed after it; not run again in full (other:ci-time) | 21 minutes (1,273 s) | about 30 minutes | `ci` |
 
 ### Throughput and the node cache
 
