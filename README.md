@@ -125,8 +125,9 @@ unit tests in `make test`, and the commands of the team's tools are all in
 
 Lint, elab, formal, synth, the layouts of the changed units and the
 gate-level runs pass on release 1.3, with the figures in Measured results.
-A run of make test and a rehearsal of make ci found a check of the XF reciprocal that read the
-pipe's start-up state, assertions that the instrumented build rejects, a
+A run of make test and a rehearsal of make ci found a check of the XF
+reciprocal that read the pipe's start-up state, assertions that the
+instrumented build rejects, a
 resume case one evicted line short and a mutant build past the runner's
 time limit. Each was fixed and its test run again alone, and make ci was
 not run again in full. None of the known issues is a wrong result, a lost
