@@ -115,10 +115,35 @@ uint32_t xf_to_fp(xf_t a) {
   }
 }
 
+// Both operands on one scale, the larger exponent first in *a. Far below
+// the rounding point the smaller operand only decides the direction, so a
+// single sticky unit stands in for it.
+static void align(xf_t *a, xf_t *b, u128 *big, u128 *small, int *e) {
+  u128 sig_a, sig_b;
+  int exp_a, exp_b, distance;
+  if (exp_field(*b) > exp_field(*a)) {
+    xf_t swap = *a;
+    *a = *b;
+    *b = swap;
+  }
+  unpack(*a, &sig_a, &exp_a);
+  unpack(*b, &sig_b, &exp_b);
+  distance = exp_a - exp_b;
+  if (distance <= 64) {
+    *big = sig_a << distance;
+    *small = sig_b;
+    *e = exp_b;
+  } else {
+    *big = sig_a << 66;
+    *small = 1;
+    *e = exp_a - 66;
+  }
+}
+
 // ARITHMETIC
 xf_t xf_add(xf_t a, xf_t b) {
-  u128 sig_a, sig_b, big, small, m;
-  int exp_a, exp_b, sign, e, distance;
+  u128 big, small, m;
+  int sign, e;
   if (xf_is_nan(a) || xf_is_nan(b)) return XF_QNAN;
   if (xf_is_inf(a) && xf_is_inf(b)) return sign_of(a) == sign_of(b) ? a : XF_QNAN;
   if (xf_is_inf(a)) return a;
@@ -127,28 +152,7 @@ xf_t xf_add(xf_t a, xf_t b) {
   if (xf_is_zero(a)) return b;
   if (xf_is_zero(b)) return a;
 
-  unpack(a, &sig_a, &exp_a);
-  unpack(b, &sig_b, &exp_b);
-  if (exp_b > exp_a) {
-    xf_t swap = a;
-    a = b;
-    b = swap;
-    unpack(a, &sig_a, &exp_a);
-    unpack(b, &sig_b, &exp_b);
-  }
-
-  // Far below the rounding point the smaller operand only decides the
-  // direction, so a single sticky unit stands in for it.
-  distance = exp_a - exp_b;
-  if (distance <= 64) {
-    big = sig_a << distance;
-    small = sig_b;
-    e = exp_b;
-  } else {
-    big = sig_a << 66;
-    small = 1;
-    e = exp_a - 66;
-  }
+  align(&a, &b, &big, &small, &e);
 
   if (sign_of(a) == sign_of(b)) {
     m = big + small;
@@ -328,8 +332,8 @@ static xf_t round_xf_directed(int sign, u128 m, int e, int up) {
 // An exact zero sum takes the sign of the rounding direction unless both
 // operands are zeros of the same sign, as IEEE 754 rounds toward an infinity.
 xf_t xf_add_directed(xf_t a, xf_t b, int up) {
-  u128 sig_a, sig_b, big, small;
-  int exp_a, exp_b, distance, e;
+  u128 big, small;
+  int e;
   if (xf_is_nan(a) || xf_is_nan(b)) return XF_QNAN;
   if (xf_is_inf(a) && xf_is_inf(b)) return sign_of(a) == sign_of(b) ? a : XF_QNAN;
   if (xf_is_inf(a)) return a;
@@ -341,25 +345,7 @@ xf_t xf_add_directed(xf_t a, xf_t b, int up) {
   if (xf_is_zero(a)) return b;
   if (xf_is_zero(b)) return a;
 
-  unpack(a, &sig_a, &exp_a);
-  unpack(b, &sig_b, &exp_b);
-  if (exp_b > exp_a) {
-    xf_t swap = a;
-    a = b;
-    b = swap;
-    unpack(a, &sig_a, &exp_a);
-    unpack(b, &sig_b, &exp_b);
-  }
-  distance = exp_a - exp_b;
-  if (distance <= 64) {
-    big = sig_a << distance;
-    small = sig_b;
-    e = exp_b;
-  } else {
-    big = sig_a << 66;
-    small = 1;
-    e = exp_a - 66;
-  }
+  align(&a, &b, &big, &small, &e);
 
   if (sign_of(a) == sign_of(b)) return round_xf_directed(sign_of(a), big + small, e, up);
   if (big > small) return round_xf_directed(sign_of(a), big - small, e, up);
