@@ -19,6 +19,7 @@ package xrt_pkg;
     int unsigned box_fifo_depth;
     int unsigned tri_fifo_depth;
     int unsigned xform_fifo_depth;
+    int unsigned bin_depth;         // bin buffer entries
   } xrt_cfg_t;
 
   localparam xrt_cfg_t XRT_CFG_DEFAULT = '{
@@ -34,7 +35,8 @@ package xrt_pkg;
       errlog_depth: 32,
       box_fifo_depth: 52,
       tri_fifo_depth: 64,
-      xform_fifo_depth: 50
+      xform_fifo_depth: 50,
+      bin_depth: 256
   };
 
   // Small sizes for proofs, layout trials and fast unit tests. The shipped
@@ -53,7 +55,8 @@ package xrt_pkg;
       errlog_depth: 8,
       box_fifo_depth: 52,
       tri_fifo_depth: 64,
-      xform_fifo_depth: 50
+      xform_fifo_depth: 50,
+      bin_depth: 16
   };
   /* verilator lint_on UNUSEDPARAM */
 
@@ -646,6 +649,33 @@ package xrt_pkg;
     logic visit_xform;
     logic cache_hit;
     logic cache_miss;
+    logic bin_written;  // a ray entered the bin buffer
+    logic bin_turn;  // a bin turn started
   } perf_t;
+
+  // RAY COHERENCE BINNING
+
+  localparam int BIN_COUNT = 64;
+  localparam int BIN_KEY_W = $clog2(BIN_COUNT);
+  localparam int BIN_SKIP_W = 4;
+  localparam int CELL_EXP_W = 8;
+
+  typedef enum logic [1:0] {
+    BIN_OFF = 2'd0,
+    BIN_CELL = 2'd1,
+    BIN_CELL_OCTANT = 2'd2
+  } bin_mode_e;
+
+  // MODE 3 is stored as written and keys like OFF.
+  typedef struct packed {
+    logic [1:0] mode;
+    logic signed [CELL_EXP_W-1:0] cell_exp;
+    logic [BIN_SKIP_W-1:0] skip;
+  } bin_regs_t;
+
+  // Register reset values, set from the binning study
+  localparam logic [1:0] BIN_MODE_RESET = BIN_CELL;
+  localparam logic signed [CELL_EXP_W-1:0] BIN_CELL_EXP_RESET = 8'sd0;
+  localparam logic [BIN_SKIP_W-1:0] BIN_SKIP_RESET = 4'd8;
 
 endpackage

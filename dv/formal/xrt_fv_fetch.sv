@@ -37,7 +37,9 @@ module xrt_fv_fetch
       errlog_depth: 8,
       box_fifo_depth: 2,
       tri_fifo_depth: 3,
-      xform_fifo_depth: 2
+      xform_fifo_depth: 2,
+
+      bin_depth: 4
   };
   localparam int WINDOW = 5;
   localparam int PIPES = 3;

@@ -34,7 +34,9 @@ module xrt_fv_return
       errlog_depth: 8,
       box_fifo_depth: 32,
       tri_fifo_depth: 64,
-      xform_fifo_depth: 48
+      xform_fifo_depth: 48,
+
+      bin_depth: 4
   };
   localparam int RETIRE_SEQ_W = 3;
   localparam int AGE_W = 6;

@@ -30,7 +30,9 @@ module xrt_fv_sched
       errlog_depth: 8,
       box_fifo_depth: 32,
       tri_fifo_depth: 64,
-      xform_fifo_depth: 48
+      xform_fifo_depth: 48,
+
+      bin_depth: 4
   };
   localparam int COUNT_W = 7;
   localparam int NUM_CLASSES = 8;

@@ -49,7 +49,9 @@ module xrt_fv_stack
       errlog_depth: 8,
       box_fifo_depth: 32,
       tri_fifo_depth: 64,
-      xform_fifo_depth: 48
+      xform_fifo_depth: 48,
+
+      bin_depth: 4
   };
 
   // The marked entry sets the top and bottom bits, every other pushed entry is

@@ -18,7 +18,9 @@ module tb_sched;
       errlog_depth: 8,
       box_fifo_depth: 32,
       tri_fifo_depth: 64,
-      xform_fifo_depth: 48
+      xform_fifo_depth: 48,
+
+      bin_depth: 4
   };
 `else
   localparam xrt_cfg_t CFG = XRT_CFG_SMALL;
