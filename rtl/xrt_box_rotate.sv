@@ -124,8 +124,8 @@ module xrt_box_rotate
 
   for (genvar v = 0; v < RAYS; v++) begin : g_bound
     for (genvar a = 0; a < AXES; a++) begin : g_axis
-      xrt_xf_add_dir #(
-          .ROUND_UP(1'b1)
+      xrt_xf_add #(
+          .ROUND(XF_ROUND_UP)
       ) u_lower (
           .clk(clk),
           .a  (rotated[v][a]),
@@ -133,8 +133,8 @@ module xrt_box_rotate
           .y  (lower_sum[v][a])
       );
 
-      xrt_xf_add_dir #(
-          .ROUND_UP(1'b0)
+      xrt_xf_add #(
+          .ROUND(XF_ROUND_DOWN)
       ) u_upper (
           .clk(clk),
           .a  (rotated[v][a]),

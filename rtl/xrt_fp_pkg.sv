@@ -39,6 +39,13 @@ package xrt_fp_pkg;
   localparam int FP_WSUB_LAT = 3;
   /* verilator lint_on UNUSEDPARAM */
 
+  // XF ROUNDING
+  typedef enum logic [1:0] {
+    XF_ROUND_NEAREST = 2'd0,  // nearest even, tiny results flush to zero
+    XF_ROUND_UP      = 2'd1,  // toward plus infinity
+    XF_ROUND_DOWN    = 2'd2   // toward minus infinity
+  } xf_round_e;
+
   // Exact product of two FP32 values, value = (-1)^sign * sig * 2^(exp - 46).
   // xrt_fp_mul normalizes a nonzero sig to bit 47 for every input, subnormal
   // ones included, and xrt_fp_wsub needs sig[47] set on nonzero operands.

@@ -1,7 +1,9 @@
-// Adder in the extended slab format, round to nearest even with flush to zero.
+// Adder in the extended slab format, rounded to nearest even or toward either infinity.
 module xrt_xf_add
   import xrt_fp_pkg::*;
-(
+#(
+    parameter xf_round_e ROUND = XF_ROUND_NEAREST
+) (
     input  logic clk,
     input  xf_t  a,
     input  xf_t  b,
@@ -16,6 +18,8 @@ module xrt_xf_add
   localparam int RESULT_EXP_W = XF_EXP_W + 2;
   localparam int PACK_W = RESULT_EXP_W + FRAC_W;
   localparam int XF_EXP_MAX = 1023;
+  localparam bit NEAREST = ROUND == XF_ROUND_NEAREST;
+  localparam bit ROUND_UP = ROUND == XF_ROUND_UP;
 
   typedef logic signed [RESULT_EXP_W-1:0] result_exp_t;
 
@@ -126,6 +130,9 @@ module xrt_xf_add
   logic [SIG_W-1:0] kept;
   logic round_bit;
   logic sticky;
+  logic increment;
+  logic away;  // a directed rounding raises the magnitude
+  logic zero_sign;
   logic signed [PACK_W-1:0] packed_value;
   result_exp_t packed_exp;
   xf_t result;
@@ -142,22 +149,32 @@ module xrt_xf_add
     kept = normalized[ALIGN_W-1:GUARD_W];
     round_bit = normalized[GUARD_W-1];
     sticky = normalized[GUARD_W-2:0] != '0;
+    away = !NEAREST && (ROUND_UP != s2_sign);
+
+    if (NEAREST) begin
+      increment = round_bit && (sticky || kept[0]);
+    end else begin
+      increment = (round_bit || sticky) && away;
+    end
 
     // the hidden bit of kept adds the missing one to the exponent field
-    packed_value = {exp_field - result_exp_t'(1), 23'd0} + PACK_W'(kept) +
-        PACK_W'(round_bit && (sticky || kept[0]));
+    packed_value = {exp_field - result_exp_t'(1), 23'd0} + PACK_W'(kept) + PACK_W'(increment);
     packed_exp = packed_value[PACK_W-1:FRAC_W];
+
+    // Zeros of opposite signs and exact cancellations give -0 only when
+    // rounding down, as IEEE 754 has it.
+    zero_sign = s2_subtract ? ROUND == XF_ROUND_DOWN : s2_sign;
 
     if (s2_nan) begin
       result = XF_QNAN;
     end else if (s2_inf) begin
       result = {s2_inf_sign, 10'h3FF, 23'd0};
     end else if (s2_sum == '0) begin
-      result = {s2_sign && !s2_subtract, 33'd0};
+      result = {zero_sign, 33'd0};
     end else if (packed_exp >= result_exp_t'(XF_EXP_MAX)) begin
-      result = {s2_sign, 10'h3FF, 23'd0};
+      result = (NEAREST || away) ? {s2_sign, 10'h3FF, 23'd0} : {s2_sign, 10'h3FE, 23'h7F_FFFF};
     end else if (packed_exp < result_exp_t'(1)) begin
-      result = {s2_sign, 33'd0};
+      result = away ? {s2_sign, 10'h001, 23'd0} : {s2_sign, 33'd0};
     end else begin
       result = {s2_sign, packed_exp[XF_EXP_W-1:0], packed_value[FRAC_W-1:0]};
     end
@@ -170,7 +187,45 @@ module xrt_xf_add
 `ifndef SYNTHESIS
   // ASSERTIONS
   assert property (@(posedge clk) xf_is_nan(result) |-> result == XF_QNAN);
-  assert property (@(posedge clk) xf_is_zero(result) |-> result[FRAC_W-1:0] == '0);
+
+  // A NaN comes only from a NaN operand or from infinities of opposite signs.
+  // Idle cycles carry whatever the pipe input holds, unknown in four-state
+  // simulation, so the checks take known inputs only.
+  logic inputs_known;
+  logic nan_inputs;
+
+  assign inputs_known = !$isunknown({a, b});
+  assign nan_inputs   = a_nan || b_nan || (a_inf && b_inf && a[XF_W-1] != b[XF_W-1]);
+
+  // Function calls stay out of the properties, which the coverage build
+  // cannot instrument.
+  logic y_nan;
+
+  assign y_nan = xf_is_nan(y);
+
+  assert property (@(posedge clk) inputs_known && nan_inputs |-> ##XF_ADD_LAT y == XF_QNAN);
+  assert property (@(posedge clk) inputs_known && !nan_inputs |-> ##XF_ADD_LAT !y_nan);
+
+  if (NEAREST) begin : g_nearest_checks
+    assert property (@(posedge clk) xf_is_zero(result) |-> result[FRAC_W-1:0] == '0);
+  end else begin : g_directed_checks
+    // A zero result has a zero fraction, once the pipe holds input values
+    logic zero_clean;
+
+    assign zero_clean = $isunknown(result) || !xf_is_zero(result) || result[FRAC_W-1:0] == '0;
+
+    assert property (@(posedge clk) ##(XF_ADD_LAT-1) zero_clean);
+
+    // Finite operands never give an infinity on the side the rounding points away from.
+    logic finite_inputs;
+    logic inf_against_rounding;
+
+    assign finite_inputs = !a_nan && !b_nan && !a_inf && !b_inf;
+    assign inf_against_rounding = xf_is_inf(y) && y[XF_W-1] == ROUND_UP;
+
+    assert property (@(posedge clk)
+        inputs_known && finite_inputs |-> ##XF_ADD_LAT !inf_against_rounding);
+  end
 `endif
 
 endmodule

@@ -104,8 +104,10 @@ endif
 # flop and one inverter, which meet hold at BC by 5 to 10 ps after the 20 ps
 # uncertainty. A 10 ps margin padded every one of them, while hold slack near
 # the target moved by at most 5.5 ps from the global route estimate to the
-# routed design, so these two repair to 6 ps.
-ifneq ($(filter $(DESIGN_NAME),xrt_tri xrt_xform),)
+# routed design, so these two repair to 6 ps. The line delays of the box pipe
+# (record_pipe) are hops of the same kind, and the box keeps 11,921 hold
+# buffers at 6 ps against 30,177 at 10 ps.
+ifneq ($(filter $(DESIGN_NAME),xrt_tri xrt_xform xrt_box),)
 export HOLD_SLACK_MARGIN = 6
 endif
 export HOLD_SLACK_MARGIN ?= 10

@@ -1,4 +1,4 @@
-// Checks both rounding directions of xrt_xf_add_dir against an exact integer sum.
+// Checks the two directed roundings of xrt_xf_add against an exact integer sum.
 module tb_xf_add_dir;
   import xrt_fp_pkg::*;
 
@@ -38,8 +38,8 @@ module tb_xf_add_dir;
   int unsigned passed = 0;
   int unsigned failed = 0;
 
-  xrt_xf_add_dir #(
-      .ROUND_UP(1'b1)
+  xrt_xf_add #(
+      .ROUND(XF_ROUND_UP)
   ) dut_up (
       .clk(clk),
       .a  (a),
@@ -47,8 +47,8 @@ module tb_xf_add_dir;
       .y  (y_up)
   );
 
-  xrt_xf_add_dir #(
-      .ROUND_UP(1'b0)
+  xrt_xf_add #(
+      .ROUND(XF_ROUND_DOWN)
   ) dut_down (
       .clk(clk),
       .a  (a),
