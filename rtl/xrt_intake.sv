@@ -1,46 +1,54 @@
-// Ray intake: screening, world-ray constants and slot allocation.
+// Ray intake: screening, bin buffer, world-ray constants and slot allocation.
 module xrt_intake
   import xrt_pkg::*;
   import xrt_fp_pkg::*;
 #(
     parameter xrt_cfg_t CFG = XRT_CFG_DEFAULT,
-    parameter type ray_req_t = xrt_pkg::ray_req_t
+    parameter type ray_req_t = xrt_pkg::ray_req_t,
+    localparam int BIN_CLAIM_W = $clog2(CFG.bin_depth + 1)
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 ray_valid,
-    output logic                 ray_ready,
-    input  ray_req_t             ray,
-    input  logic                 enable,
-    output logic                 world_wr_valid,
-    output world_wr_t            world_wr,
-    output logic                 new_valid,
-    input  logic                 new_ready,
-    output new_ray_t             new_ray,
-    output logic                 retire_valid,
-    input  logic                 retire_ready,
-    output retire_t              retire,
-    input  logic                 free_valid,
-    input  slot_t                free_slot,
-    output logic      [SLOT_W:0] slots_in_use,
-    output logic                 perf_accepted
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        ray_valid,
+    output logic                        ray_ready,
+    input  ray_req_t                    ray,
+    input  logic                        enable,
+    input  bin_regs_t                   bin_regs,
+    output logic                        world_wr_valid,
+    output world_wr_t                   world_wr,
+    output logic                        new_valid,
+    input  logic                        new_ready,
+    output new_ray_t                    new_ray,
+    output logic                        retire_valid,
+    input  logic                        retire_ready,
+    output retire_t                     retire,
+    input  logic                        free_valid,
+    input  slot_t                       free_slot,
+    output logic      [       SLOT_W:0] slots_in_use,
+    output logic      [BIN_CLAIM_W-1:0] bin_claimed,
+    output logic                        perf_accepted,
+    output logic                        perf_bin_written,
+    output logic                        perf_bin_turn
 );
 
   localparam int NUM_SLOTS = int'(CFG.num_slots);
+  localparam int BIN_DEPTH = int'(CFG.bin_depth);
   localparam int GROUP_SIZE = 16;
   localparam int GROUP_W = $clog2(GROUP_SIZE);
   localparam int GROUPS = (NUM_SLOTS + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int GROUP_INDEX_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int SLOT_BITS = GROUPS * GROUP_SIZE;
 
-  // Cycles from the accept stage to the allocate stage: reciprocal, select,
-  // shear multiply, conversion.
+  // Cycles from the release register to the allocate stage: reciprocal,
+  // select, shear multiply, conversion.
   localparam int ALLOC_STAGE = FP_RCP_LAT + 1 + XF_MUL_LAT + 1;
   localparam int RCP_DELAY = XF_MUL_LAT + 2;  // reciprocal output to the allocate stage
   localparam int W0_STAGE = ALLOC_STAGE - FP_ADD_LAT - 1;  // side stage that feeds the w0 adder
 
-  // A new ray holds its place in the new-ray FIFO from acceptance until
-  // traversal control takes it, so the FIFO covers the whole pipeline.
+  // A new ray holds its place in the new-ray FIFO from its release claim
+  // until traversal control takes it. The depth covers the claim of a
+  // buffered ray, two cycles ahead of the release register, and the whole
+  // pipeline, so releases keep up with a ready traversal control.
   localparam int NEW_DEPTH = ALLOC_STAGE + 4;
   localparam int RETIRE_DEPTH = 8;
   localparam int CLAIM_W = $clog2(NEW_DEPTH + 1);
@@ -127,12 +135,11 @@ module xrt_intake
   logic accept;
   logic accept_valid;
   ray_req_t accept_ray;
-  slot_count_t slots_claimed;
-  logic [CLAIM_W-1:0] new_claimed;
+  logic [BIN_CLAIM_W-1:0] bin_claimed_q;
   logic [RETIRE_CLAIM_W-1:0] retire_claimed;
 
-  assign ray_ready = started && enable && (slots_claimed < slot_count_t'(NUM_SLOTS)) &&
-      (new_claimed < CLAIM_W'(NEW_DEPTH)) && (retire_claimed < RETIRE_CLAIM_W'(RETIRE_DEPTH));
+  assign ray_ready = started && enable && (bin_claimed_q < BIN_CLAIM_W'(BIN_DEPTH)) &&
+      (retire_claimed < RETIRE_CLAIM_W'(RETIRE_DEPTH));
   assign accept = ray_valid && ray_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -156,8 +163,6 @@ module xrt_intake
   // SCREEN
   logic accept_bad;
   status_e accept_status;
-  side_t accept_side;
-  shear_in_t accept_shear_in;
 
   always_comb begin
     accept_bad = 1'b1;
@@ -205,24 +210,6 @@ module xrt_intake
       accept_status = ST_MISS;
       accept_bad = 1'b0;
     end
-
-    accept_side.tag = accept_ray.tag;
-    accept_side.origin = accept_ray.origin;
-    accept_side.dir = accept_ray.dir;
-    accept_side.tmin = accept_ray.tmin;
-    accept_side.tmax = accept_ray.tmax;
-    accept_side.ray_time = accept_ray.ray_time;
-    accept_side.flags = accept_ray.flags;
-    accept_side.mask = accept_ray.mask;
-    accept_side.root = accept_ray.tlas_root;
-    accept_side.kz = major_axis(accept_ray.dir);
-    accept_side.kx = next_axis(accept_side.kz);
-    accept_side.ky = next_axis(accept_side.kx);
-    if (fp_component(accept_ray.dir, accept_side.kz) [31]) begin
-      {accept_side.kx, accept_side.ky} = {accept_side.ky, accept_side.kx};
-    end
-    accept_shear_in.dir_x = fp_to_xf(fp_component(accept_ray.dir, accept_side.kx));
-    accept_shear_in.dir_y = fp_to_xf(fp_component(accept_ray.dir, accept_side.ky));
   end
 
   // RETIRE FIFO
@@ -250,6 +237,70 @@ module xrt_intake
       .count    (retire_count)
   );
 
+  // BIN BUFFER
+  // Good rays wait here and leave a bin at a time. A release claims its slot
+  // and its new-ray FIFO place in the cycle the release is decided.
+  logic bin_push;
+  logic slot_ready;
+  logic release_claim;
+  logic release_valid;
+  ray_req_t release_ray;
+  logic bin_written;
+  logic bin_turn;
+
+  assign bin_push = accept_valid && !accept_bad;
+
+  xrt_bin #(
+      .CFG    (CFG),
+      .entry_t(ray_req_t)
+  ) u_bin (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .regs        (bin_regs),
+      .in_valid    (bin_push),
+      .in_entry    (accept_ray),
+      .slot_ready  (slot_ready),
+      .claim       (release_claim),
+      .out_valid   (release_valid),
+      .out_entry   (release_ray),
+      .perf_written(bin_written),
+      .perf_turn   (bin_turn)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perf_bin_written <= 1'b0;
+      perf_bin_turn <= 1'b0;
+    end else begin
+      perf_bin_written <= bin_written;
+      perf_bin_turn <= bin_turn;
+    end
+  end
+
+  // RELEASE STAGE
+  side_t release_side;
+  shear_in_t release_shear_in;
+
+  always_comb begin
+    release_side.tag = release_ray.tag;
+    release_side.origin = release_ray.origin;
+    release_side.dir = release_ray.dir;
+    release_side.tmin = release_ray.tmin;
+    release_side.tmax = release_ray.tmax;
+    release_side.ray_time = release_ray.ray_time;
+    release_side.flags = release_ray.flags;
+    release_side.mask = release_ray.mask;
+    release_side.root = release_ray.tlas_root;
+    release_side.kz = major_axis(release_ray.dir);
+    release_side.kx = next_axis(release_side.kz);
+    release_side.ky = next_axis(release_side.kx);
+    if (fp_component(release_ray.dir, release_side.kz) [31]) begin
+      {release_side.kx, release_side.ky} = {release_side.ky, release_side.kx};
+    end
+    release_shear_in.dir_x = fp_to_xf(fp_component(release_ray.dir, release_side.kx));
+    release_shear_in.dir_y = fp_to_xf(fp_component(release_ray.dir, release_side.ky));
+  end
+
   // GOOD-RAY PIPE
   logic [ALLOC_STAGE-1:0] good_pipe;
   side_t [ALLOC_STAGE-1:0] side_pipe;
@@ -259,13 +310,13 @@ module xrt_intake
     if (!rst_n) begin
       good_pipe <= '0;
     end else begin
-      good_pipe <= {good_pipe[ALLOC_STAGE-2:0], accept_valid && !accept_bad};
+      good_pipe <= {good_pipe[ALLOC_STAGE-2:0], release_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    side_pipe <= {side_pipe[ALLOC_STAGE-2:0], accept_side};
-    shear_in_pipe <= {shear_in_pipe[FP_RCP_LAT-1:0], accept_shear_in};
+    side_pipe <= {side_pipe[ALLOC_STAGE-2:0], release_side};
+    shear_in_pipe <= {shear_in_pipe[FP_RCP_LAT-1:0], release_shear_in};
   end
 
   // RECIPROCAL
@@ -279,7 +330,7 @@ module xrt_intake
   for (genvar a = 0; a < 3; a++) begin : g_rcp
     xrt_fp_rcp u_rcp (
         .clk(clk),
-        .a  (accept_ray.dir[a]),
+        .a  (release_ray.dir[a]),
         .y  (rcp_fp32[a]),
         .yx (rcp[a])
     );
@@ -477,33 +528,40 @@ module xrt_intake
   );
 
   // CLAIMS
-  // Every accepted ray claims a slot and a place in both FIFOs. Screening
-  // returns the claims that the ray will not use one cycle later.
+  // Every accepted ray claims a buffer entry and a retire FIFO place.
+  // Screening returns the claim that the ray will not use one cycle later. A
+  // release moves the ray's buffer claim to a slot and a new-ray FIFO place.
   logic new_pop;
   logic retire_pop;
+  slot_count_t slots_claimed;
+  logic [CLAIM_W-1:0] new_claimed;
   slot_count_t in_use;
 
   assign new_pop = new_valid && new_ready;
   assign retire_pop = retire_valid && retire_ready;
+  assign slot_ready = (slots_claimed < slot_count_t'(NUM_SLOTS)) &&
+      (new_claimed < CLAIM_W'(NEW_DEPTH));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bin_claimed_q <= '0;
       slots_claimed <= '0;
       new_claimed <= '0;
       retire_claimed <= '0;
       in_use <= '0;
     end else begin
-      slots_claimed <= slots_claimed + slot_count_t'(accept) - slot_count_t'(retire_push) -
-          slot_count_t'(free_valid);
-      new_claimed <= new_claimed + CLAIM_W'(accept) - CLAIM_W'(retire_push) - CLAIM_W'(new_pop);
-      retire_claimed <= retire_claimed + RETIRE_CLAIM_W'(accept) -
-          RETIRE_CLAIM_W'(accept_valid && !accept_bad) - RETIRE_CLAIM_W'(retire_pop);
+      bin_claimed_q <= bin_claimed_q + BIN_CLAIM_W'(accept) - BIN_CLAIM_W'(retire_push) -
+          BIN_CLAIM_W'(release_claim);
+      slots_claimed <= slots_claimed + slot_count_t'(release_claim) - slot_count_t'(free_valid);
+      new_claimed <= new_claimed + CLAIM_W'(release_claim) - CLAIM_W'(new_pop);
+      retire_claimed <= retire_claimed + RETIRE_CLAIM_W'(accept) - RETIRE_CLAIM_W'(bin_push) -
+          RETIRE_CLAIM_W'(retire_pop);
       in_use <= in_use + slot_count_t'(alloc_valid) - slot_count_t'(free_valid);
     end
   end
 
-  // A bad ray under screening still holds its slot claim, which is left out.
-  assign slots_in_use = slots_claimed - slot_count_t'(retire_push);
+  assign bin_claimed  = bin_claimed_q;
+  assign slots_in_use = slots_claimed;
 
 `ifndef SYNTHESIS
   // ASSERTIONS
@@ -512,6 +570,8 @@ module xrt_intake
   initial begin
     assert (W0_STAGE >= 0)
     else $error("w0 adder longer than the intake pipeline");
+    assert (BIN_DEPTH >= 1 && BIN_CLAIM_W <= 10)
+    else $error("bin buffer depth outside the STATUS field");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !fp_is_nan(
@@ -534,7 +594,11 @@ module xrt_intake
     end
   end
 
+  // A released ray finds a free slot, because its claim was taken below the
+  // slot count.
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> group_any != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> in_use < slot_count_t'(NUM_SLOTS));
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid |-> (free_slots & alloc_bit) != '0 && 32'(alloc_slot) < CFG.num_slots);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -544,6 +608,22 @@ module xrt_intake
   assert property (@(posedge clk) disable iff (!rst_n) in_use <= slots_claimed);
   assert property (@(posedge clk) disable iff (!rst_n) slots_claimed <= slot_count_t'(NUM_SLOTS));
   assert property (@(posedge clk) disable iff (!rst_n) retire_push |-> retire_in_ready);
+
+  // Claims of the bin buffer and the release
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> bin_claimed_q < BIN_CLAIM_W'(BIN_DEPTH) &&
+      retire_claimed < RETIRE_CLAIM_W'(RETIRE_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(bin_claimed_q) <= BIN_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(retire_claimed) <= RETIRE_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(retire_push) + 32'(release_claim) <= 32'(bin_claimed_q));
+  assert property (@(posedge clk) disable iff (!rst_n) release_claim |-> slot_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> $past(
+      release_claim
+  ) || $past(
+      release_claim, 2
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(new_claimed) <= NEW_DEPTH);
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> new_in_ready);
   assert property (@(posedge clk) disable iff (!rst_n) new_count <= new_claimed);
   assert property (@(posedge clk) disable iff (!rst_n) retire_count <= retire_claimed);

@@ -11,7 +11,9 @@
 extern "C" {
 #endif
 
-#define RING 1024
+// Rays can wait in the bin buffer while thousands of later rays pass, so
+// the ring keeps as many rays as there are tags.
+#define RING 65536
 #define AXES 3
 
 enum {
@@ -46,6 +48,7 @@ typedef struct {
 
 static ray_case_t ring[RING];
 static int next_id;
+static int unique_tags;
 
 // RANDOM NUMBERS
 static uint64_t rng_state = 1;
@@ -62,6 +65,11 @@ static uint32_t below(uint32_t n) { return (uint32_t)(((uint64_t)rng32() * n) >>
 static double symmetric(void) { return 2.0 * ((double)(rng64() >> 11) * 0x1.0p-53) - 1.0; }
 
 void intake_seed(uint64_t seed) { rng_state = seed ? seed : 1; }
+
+// Tags taken from the ray number, so no two of RING consecutive rays share one
+void intake_unique_tags(int on) { unique_tags = on; }
+
+int intake_live(int id) { return id >= 0 && id < next_id && next_id - id <= RING; }
 
 #define POS_INF 0x7F800000u
 #define NEG_INF 0xFF800000u
@@ -204,6 +212,7 @@ static ray_case_t *new_case(void) {
   k->mask = 1u + below(255);
   k->root = rng32();
   k->tag = rng32() & 0xFFFF;
+  if (unique_tags) k->tag = ((uint32_t)next_id ^ 0x5A5Au) & 0xFFFF;
   return k;
 }
 
