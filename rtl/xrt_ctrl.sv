@@ -4,21 +4,24 @@ module xrt_ctrl
 #(
     parameter xrt_cfg_t CFG = XRT_CFG_DEFAULT,
     parameter type apb_req_t = xrt_pkg::apb_req_t,
-    parameter type apb_rsp_t = xrt_pkg::apb_rsp_t
+    parameter type apb_rsp_t = xrt_pkg::apb_rsp_t,
+    localparam int BIN_CLAIM_W = $clog2(CFG.bin_depth + 1)
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  apb_req_t              apb_req,
-    output apb_rsp_t              apb_rsp,
-    output regs_t                 regs,
-    output logic                  invalidate,
-    input  logic                  idle,
-    input  logic                  ray_accept,
-    input  logic       [SLOT_W:0] slots_in_use,
-    input  logic       [     2:0] err_valid,
-    input  err_event_t [     2:0] err,
-    input  perf_t                 perf,
-    output logic                  irq
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  apb_req_t                     apb_req,
+    output apb_rsp_t                     apb_rsp,
+    output regs_t                        regs,
+    output bin_regs_t                    bin_regs,
+    output logic                         invalidate,
+    input  logic                         idle,
+    input  logic                         ray_accept,
+    input  logic       [       SLOT_W:0] slots_in_use,
+    input  logic       [BIN_CLAIM_W-1:0] bin_claimed,
+    input  logic       [            2:0] err_valid,
+    input  err_event_t [            2:0] err,
+    input  perf_t                        perf,
+    output logic                         irq
 );
 
   localparam int NUM_EVENTS = 3;
@@ -27,7 +30,8 @@ module xrt_ctrl
   localparam int NUM_COUNTERS = NUM_CODES - FIRST_COUNTED;
   localparam int ERR_BLOCK_CODES = 16;  // codes with a counter at 0x040 + 4c
   localparam int BLOCK_INDEX_W = $clog2(ERR_BLOCK_CODES);
-  localparam int NUM_PERF = 8;
+  localparam int NUM_PERF = 10;
+  localparam int PERF_INDEX_W = $clog2(NUM_PERF);
   localparam int LOG_DEPTH = CFG.errlog_depth;
   localparam int LOG_PTR_W = $clog2(LOG_DEPTH);
   localparam int LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
@@ -38,7 +42,7 @@ module xrt_ctrl
   localparam int HI_W = ADDR_W - 32;
   localparam int LINE_DIFF_W = ADDR_W - WINDOW_SHIFT;
 
-  localparam logic [31:0] VERSION = 32'h0001_0003;
+  localparam logic [31:0] VERSION = 32'h0001_0004;
   localparam logic [VISIT_W-1:0] VISIT_LIMIT_RESET = VISIT_W'(4096);
 
   // REGISTER ADDRESSES
@@ -62,10 +66,19 @@ module xrt_ctrl
   localparam addr12_t ADDR_LOG_HEAD0 = 12'h084;
   localparam addr12_t ADDR_LOG_HEAD1 = 12'h088;
   localparam addr12_t ADDR_ERR_COUNT_TIME = 12'h090;
+  localparam addr12_t ADDR_BIN_CTRL = 12'h0A0;
+  localparam addr12_t ADDR_BIN_SKIP = 12'h0A4;
   localparam addr12_t ADDR_PERF = 12'h0C0;
 
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_INVALIDATE = 1;
+  localparam int BIN_MODE_LSB = 0;
+  localparam int BIN_CELL_EXP_LSB = 8;
+  localparam int BIN_SKIP_LSB = 0;
+  localparam int STATUS_IDLE = 0;
+  localparam int STATUS_BIN_LSB = 4;
+  localparam int STATUS_BIN_W = 10;
+  localparam int STATUS_SLOTS_LSB = 16;
 
   // Performance counter order in the register map
   localparam int PERF_CYCLES = 0;
@@ -76,6 +89,8 @@ module xrt_ctrl
   localparam int PERF_VISITS_XFORM = 5;
   localparam int PERF_CACHE_HITS = 6;
   localparam int PERF_CACHE_MISSES = 7;
+  localparam int PERF_BIN_RAYS = 8;
+  localparam int PERF_BIN_TURNS = 9;
 
   // HELPERS
 
@@ -112,7 +127,7 @@ module xrt_ctrl
       ADDR_CTRL, ADDR_STATUS, ADDR_VERSION, ADDR_WINDOW_BASE_LO, ADDR_WINDOW_BASE_HI,
       ADDR_WINDOW_LIMIT_LO, ADDR_WINDOW_LIMIT_HI, ADDR_SPILL_BASE_LO, ADDR_SPILL_BASE_HI,
       ADDR_VISIT_LIMIT, ADDR_IRQ_ENABLE, ADDR_IRQ_STATUS, ADDR_LOG_STATUS, ADDR_LOG_HEAD0,
-      ADDR_LOG_HEAD1, ADDR_ERR_COUNT_TIME:
+      ADDR_LOG_HEAD1, ADDR_ERR_COUNT_TIME, ADDR_BIN_CTRL, ADDR_BIN_SKIP:
       return 1'b1;
       default: return is_err_count(addr) || is_perf(addr);
     endcase
@@ -169,6 +184,9 @@ module xrt_ctrl
   logic [31:SPILL_SHIFT] spill_base_lo_q;
   logic [HI_W-1:0] spill_base_hi_q;
   logic [VISIT_W-1:0] visit_limit_q;
+  logic [1:0] bin_mode_q;
+  logic signed [CELL_EXP_W-1:0] bin_cell_exp_q;
+  logic [BIN_SKIP_W-1:0] bin_skip_q;
   logic irq_enable_q;
   logic [NUM_COUNTERS-1:0][31:0] err_count_q;
   logic [NUM_PERF-1:0][31:0] perf_count_q;
@@ -199,10 +217,14 @@ module xrt_ctrl
   logic invalidate_request;
   logic idle_refused;
 
+  // The unit is idle only with every bin buffer entry unclaimed as well.
+  logic unit_idle;
+
+  assign unit_idle = idle && bin_claimed == '0;
   assign invalidate_request = addr == ADDR_CTRL && strobe[0] && wdata[CTRL_INVALIDATE];
-  // A ray accepted in the setup cycle is in a slot when the write lands, so
-  // it makes the unit busy for that write although idle is still high.
-  assign idle_refused = apb_req.pwrite && (!idle || ray_accept) && (is_idle_only(
+  // A ray accepted in the setup cycle is in the intake when the write lands,
+  // so it makes the unit busy for that write although idle is still high.
+  assign idle_refused = apb_req.pwrite && (!unit_idle || ray_accept) && (is_idle_only(
       addr
   ) || invalidate_request);
   assign setup_error = !is_mapped(addr) || idle_refused;
@@ -217,7 +239,12 @@ module xrt_ctrl
     if (is_err_count(addr)) begin
       read_value = err_count_view[addr[BLOCK_INDEX_W+1:2]];
     end else if (is_perf(addr)) begin
-      read_value = perf_count_q[addr[4:2]];
+      // The index has values past the last counter, which select nothing.
+      for (int p = 0; p < NUM_PERF; p++) begin
+        if (addr[PERF_INDEX_W+1:2] == PERF_INDEX_W'(p)) begin
+          read_value = perf_count_q[p];
+        end
+      end
     end else begin
       case (addr)
         ADDR_CTRL: read_value[CTRL_ENABLE] = enable_q;
@@ -230,6 +257,11 @@ module xrt_ctrl
         ADDR_SPILL_BASE_LO: read_value[31:SPILL_SHIFT] = spill_base_lo_q;
         ADDR_SPILL_BASE_HI: read_value[HI_W-1:0] = spill_base_hi_q;
         ADDR_VISIT_LIMIT: read_value[VISIT_W-1:0] = visit_limit_q;
+        ADDR_BIN_CTRL: begin
+          read_value[BIN_MODE_LSB+:2] = bin_mode_q;
+          read_value[BIN_CELL_EXP_LSB+:CELL_EXP_W] = bin_cell_exp_q;
+        end
+        ADDR_BIN_SKIP: read_value[BIN_SKIP_LSB+:BIN_SKIP_W] = bin_skip_q;
         ADDR_IRQ_ENABLE: read_value[0] = irq_enable_q;
         ADDR_IRQ_STATUS: read_value[0] = log_valid;
         ADDR_LOG_STATUS: begin
@@ -261,8 +293,9 @@ module xrt_ctrl
   always_comb begin
     status_value = '0;
     if (addr == ADDR_STATUS) begin
-      status_value[0] = idle;
-      status_value[24:16] = slots_in_use;
+      status_value[STATUS_IDLE] = unit_idle;
+      status_value[STATUS_BIN_LSB+:STATUS_BIN_W] = STATUS_BIN_W'(bin_claimed);
+      status_value[STATUS_SLOTS_LSB+:SLOT_W+1] = slots_in_use;
     end
   end
 
@@ -307,6 +340,9 @@ module xrt_ctrl
       spill_base_lo_q <= '0;
       spill_base_hi_q <= '0;
       visit_limit_q <= VISIT_LIMIT_RESET;
+      bin_mode_q <= BIN_MODE_RESET;
+      bin_cell_exp_q <= BIN_CELL_EXP_RESET;
+      bin_skip_q <= BIN_SKIP_RESET;
       irq_enable_q <= 1'b0;
       invalidate_q <= 1'b0;
     end else begin
@@ -334,6 +370,13 @@ module xrt_ctrl
       end
       if (writes(ADDR_VISIT_LIMIT)) begin
         visit_limit_q <= merged[VISIT_W-1:0];
+      end
+      if (writes(ADDR_BIN_CTRL)) begin
+        bin_mode_q <= merged[BIN_MODE_LSB+:2];
+        bin_cell_exp_q <= merged[BIN_CELL_EXP_LSB+:CELL_EXP_W];
+      end
+      if (writes(ADDR_BIN_SKIP)) begin
+        bin_skip_q <= merged[BIN_SKIP_LSB+:BIN_SKIP_W];
       end
       if (writes(ADDR_IRQ_ENABLE) && strobe[0]) begin
         irq_enable_q <= wdata[0];
@@ -398,6 +441,9 @@ module xrt_ctrl
   assign regs.window_lines = window_lines_q;
   assign regs.spill_base = {spill_base_hi_q, spill_base_lo_q, 10'b0};
   assign regs.visit_limit = visit_limit_q;
+  assign bin_regs.mode = bin_mode_q;
+  assign bin_regs.cell_exp = bin_cell_exp_q;
+  assign bin_regs.skip = bin_skip_q;
   assign invalidate = invalidate_q;
 
   // ERROR COUNTERS
@@ -437,6 +483,8 @@ module xrt_ctrl
   assign perf_event[PERF_VISITS_XFORM] = perf.visit_xform;
   assign perf_event[PERF_CACHE_HITS] = perf.cache_hit;
   assign perf_event[PERF_CACHE_MISSES] = perf.cache_miss;
+  assign perf_event[PERF_BIN_RAYS] = perf.bin_written;
+  assign perf_event[PERF_BIN_TURNS] = perf.bin_turn;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -539,6 +587,10 @@ module xrt_ctrl
     else $error("error log depth out of range");
     assert (NUM_CODES == ERR_BLOCK_CODES + 1 && int'(ST_BAD_TIME) == ERR_BLOCK_CODES)
     else $error("error counters beyond the block do not match the status codes");
+    assert (BIN_CLAIM_W <= STATUS_BIN_W)
+    else $error("bin buffer depth does not fit the STATUS field");
+    assert (ADDR_PERF[PERF_INDEX_W+1:0] == '0)
+    else $error("performance counter block not aligned for its index");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) apb_req.psel && apb_req.penable |-> $past(

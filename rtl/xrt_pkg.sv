@@ -675,7 +675,7 @@ package xrt_pkg;
 
   // Register reset values, set from the binning study
   localparam logic [1:0] BIN_MODE_RESET = BIN_CELL;
-  localparam logic signed [CELL_EXP_W-1:0] BIN_CELL_EXP_RESET = 8'sd0;
-  localparam logic [BIN_SKIP_W-1:0] BIN_SKIP_RESET = 4'd8;
+  localparam logic signed [CELL_EXP_W-1:0] BIN_CELL_EXP_RESET = 8'sd4;
+  localparam logic [BIN_SKIP_W-1:0] BIN_SKIP_RESET = 4'd15;
 
 endpackage

@@ -36,10 +36,14 @@ module xrt_top
 
   // REGISTERS
 
+  localparam int BIN_CLAIM_W = $clog2(CFG.bin_depth + 1);
+
   regs_t regs;
+  bin_regs_t bin_regs;
   logic invalidate;
   logic idle;
   logic [SLOT_W:0] slots_in_use;
+  logic [BIN_CLAIM_W-1:0] bin_claimed;
   logic axi_outstanding;
   logic fetch_busy;
   perf_t perf;
@@ -61,24 +65,28 @@ module xrt_top
       .CFG(CFG),
       .ray_req_t(ray_req_t)
   ) u_intake (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ray_valid     (ray_valid),
-      .ray_ready     (ray_ready),
-      .ray           (ray),
-      .enable        (regs.enable),
-      .world_wr_valid(world_wr_valid),
-      .world_wr      (world_wr),
-      .new_valid     (new_valid),
-      .new_ready     (new_ready),
-      .new_ray       (new_ray),
-      .retire_valid  (retire_valid),
-      .retire_ready  (retire_ready),
-      .retire        (retire),
-      .free_valid    (free_valid),
-      .free_slot     (free_slot),
-      .slots_in_use  (slots_in_use),
-      .perf_accepted (perf.ray_accepted)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ray_valid       (ray_valid),
+      .ray_ready       (ray_ready),
+      .ray             (ray),
+      .enable          (regs.enable),
+      .bin_regs        (bin_regs),
+      .world_wr_valid  (world_wr_valid),
+      .world_wr        (world_wr),
+      .new_valid       (new_valid),
+      .new_ready       (new_ready),
+      .new_ray         (new_ray),
+      .retire_valid    (retire_valid),
+      .retire_ready    (retire_ready),
+      .retire          (retire),
+      .free_valid      (free_valid),
+      .free_slot       (free_slot),
+      .slots_in_use    (slots_in_use),
+      .bin_claimed     (bin_claimed),
+      .perf_accepted   (perf.ray_accepted),
+      .perf_bin_written(perf.bin_written),
+      .perf_bin_turn   (perf.bin_turn)
   );
 
   // SCHEDULER
@@ -457,6 +465,7 @@ module xrt_top
 
   // CONTROL AND ERRORS
 
+  // The control block also requires an empty bin buffer (bin_claimed zero).
   assign idle = (slots_in_use == '0) && !axi_outstanding && !fetch_busy;
 
   xrt_ctrl #(
@@ -469,10 +478,12 @@ module xrt_top
       .apb_req     (apb_req),
       .apb_rsp     (apb_rsp),
       .regs        (regs),
+      .bin_regs    (bin_regs),
       .invalidate  (invalidate),
       .idle        (idle),
       .ray_accept  (ray_valid && ray_ready),
       .slots_in_use(slots_in_use),
+      .bin_claimed (bin_claimed),
       .err_valid   (err_valid),
       .err         (err),
       .perf        (perf),

@@ -8,11 +8,13 @@
 
 #define XRT_STATUS              0x004u
 #define XRT_STATUS_IDLE         (1u << 0)
+#define XRT_STATUS_BIN_SHIFT    4
+#define XRT_STATUS_BIN_MASK     (0x3FFu << XRT_STATUS_BIN_SHIFT) /* claimed bin buffer entries */
 #define XRT_STATUS_SLOTS_SHIFT  16
 #define XRT_STATUS_SLOTS_MASK   (0x1FFu << XRT_STATUS_SLOTS_SHIFT)
 
 #define XRT_VERSION             0x008u
-#define XRT_VERSION_VALUE       0x00010003u /* release 1.3 */
+#define XRT_VERSION_VALUE       0x00010004u /* release 1.4 */
 
 #define XRT_WINDOW_BASE_LO      0x010u
 #define XRT_WINDOW_BASE_HI      0x014u
@@ -41,6 +43,22 @@
 #define XRT_LOG_HEAD0_TAG(w)    ((w) & 0xFFFFu)
 #define XRT_LOG_HEAD1           0x088u /* reading pops the head entry */
 
+/* Ray coherence binning, writable at any time */
+#define XRT_BIN_CTRL            0x0A0u
+#define XRT_BIN_MODE_SHIFT      0
+#define XRT_BIN_MODE_MASK       (0x3u << XRT_BIN_MODE_SHIFT)
+#define XRT_BIN_MODE_OFF        0u
+#define XRT_BIN_MODE_CELL       1u
+#define XRT_BIN_MODE_CELL_OCTANT 2u
+#define XRT_BIN_CELL_EXP_SHIFT  8
+#define XRT_BIN_CELL_EXP_MASK   (0xFFu << XRT_BIN_CELL_EXP_SHIFT) /* signed */
+#define XRT_BIN_CELL_EXP(w)     ((int)((((w) >> XRT_BIN_CELL_EXP_SHIFT) & 0xFFu) ^ 0x80u) - 128)
+#define XRT_BIN_SKIP            0x0A4u
+#define XRT_BIN_SKIP_MASK       0xFu
+/* Reset values, the same as those of the RTL package */
+#define XRT_BIN_CTRL_RESET      0x00000401u /* MODE = CELL, CELL_EXP = 4 */
+#define XRT_BIN_SKIP_RESET      0xFu
+
 #define XRT_PERF_CYCLES         0x0C0u
 #define XRT_PERF_RAYS_ACCEPTED  0x0C4u
 #define XRT_PERF_RAYS_RETIRED   0x0C8u
@@ -49,6 +67,8 @@
 #define XRT_PERF_VISITS_XFORM   0x0D4u
 #define XRT_PERF_CACHE_HITS     0x0D8u
 #define XRT_PERF_CACHE_MISSES   0x0DCu
+#define XRT_PERF_BIN_RAYS       0x0E0u /* rays written into the bin buffer */
+#define XRT_PERF_BIN_TURNS      0x0E4u
 
 /* Status codes of responses and log entries */
 enum xrt_status {

@@ -64,6 +64,7 @@ set connections {
   registered xrt_ctrl.regs {xrt_intake.enable xrt_fetch.window_lines xrt_mem_port.window_base
     xrt_mem_port.window_lines xrt_mem_port.spill_base xrt_stack.window_base xrt_stack.window_lines
     xrt_stack.spill_base xrt_trav.visit_limit}
+  registered xrt_ctrl.bin_regs {xrt_intake.bin_regs}
   registered xrt_ctrl.invalidate {xrt_fetch.invalidate}
   registered xrt_return.err_valid {xrt_ctrl.err_valid}
   registered xrt_return.err {xrt_ctrl.err}
@@ -72,6 +73,8 @@ set connections {
   registered xrt_stack.err_valid {xrt_ctrl.err_valid}
   registered xrt_stack.err {xrt_ctrl.err}
   registered xrt_intake.perf_accepted {xrt_ctrl.perf}
+  registered xrt_intake.perf_bin_written {xrt_ctrl.perf}
+  registered xrt_intake.perf_bin_turn {xrt_ctrl.perf}
   registered xrt_fetch.perf_hit {xrt_ctrl.perf}
   registered xrt_fetch.perf_miss {xrt_ctrl.perf}
   registered xrt_return.perf_retired {xrt_ctrl.perf}
@@ -113,6 +116,7 @@ set connections {
 
   late xrt_fetch.pick_ready {xrt_sched.pick_ready}
   late xrt_intake.slots_in_use {xrt_ctrl.slots_in_use xrt_ctrl.idle}
+  late xrt_intake.bin_claimed {xrt_ctrl.bin_claimed}
   late xrt_trav.hit_wr_valid {xrt_raystore.hit_wr_valid}
   late xrt_trav.hit_wr_slot {xrt_raystore.hit_wr_slot}
   late xrt_trav.hit_wr {xrt_raystore.hit_wr}

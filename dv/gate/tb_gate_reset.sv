@@ -5,7 +5,7 @@ module tb_gate_reset;
   localparam int RESET_CYCLES = 4;
   localparam int RUN_CYCLES = 32;
   localparam logic [APB_ADDR_W-1:0] ADDR_VERSION = 12'h008;
-  localparam logic [31:0] VERSION = 32'h0001_0003;
+  localparam logic [31:0] VERSION = 32'h0001_0004;
 
   logic clk = 0;
   logic rst_n;

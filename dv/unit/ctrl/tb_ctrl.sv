@@ -4,10 +4,13 @@ module tb_ctrl;
 
   localparam xrt_cfg_t CFG = XRT_CFG_DEFAULT;
   localparam int LOG_DEPTH = 32;  // error log entries in the register map
-  localparam int NUM_PERF = 8;
+  localparam int NUM_PERF = 10;
   localparam int NUM_CODES = 17;
   localparam int CODE_BAD_TIME = 16;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0004;
+  localparam int BIN_CLAIM_W = $clog2(CFG.bin_depth + 1);
+  localparam logic [31:0] BIN_CTRL_RESET = 32'h0000_0401;  // MODE CELL, CELL_EXP 4
+  localparam logic [31:0] BIN_SKIP_RESET_VALUE = 32'h0000_000F;
 
   // REGISTER MAP
 
@@ -28,8 +31,20 @@ module tb_ctrl;
   localparam logic [11:0] LOG_HEAD0 = 12'h084;
   localparam logic [11:0] LOG_HEAD1 = 12'h088;
   localparam logic [11:0] ERR_COUNT_TIME = 12'h090;
+  localparam logic [11:0] BIN_CTRL = 12'h0A0;
+  localparam logic [11:0] BIN_SKIP = 12'h0A4;
   localparam logic [11:0] PERF = 12'h0C0;
-  localparam logic [11:0] GAP_ADDRESSES[4] = '{12'h08C, 12'h094, 12'h098, 12'h0BC};
+  localparam logic [11:0] PERF_BIN_RAYS = 12'h0E0;
+  localparam logic [11:0] PERF_BIN_TURNS = 12'h0E4;
+  localparam logic [11:0] GAP_ADDRESSES[7] = '{
+      12'h08C,
+      12'h094,
+      12'h098,
+      12'h09C,
+      12'h0A8,
+      12'h0BC,
+      12'h0E8
+  };
 
   logic [11:0] mapped[$];
 
@@ -50,7 +65,9 @@ module tb_ctrl;
         LOG_STATUS,
         LOG_HEAD0,
         LOG_HEAD1,
-        ERR_COUNT_TIME
+        ERR_COUNT_TIME,
+        BIN_CTRL,
+        BIN_SKIP
     };
     for (int c = 0; c < 16; c++) mapped.push_back(ERR_COUNT + 12'(4 * c));
     for (int p = 0; p < NUM_PERF; p++) mapped.push_back(PERF + 12'(4 * p));
@@ -63,10 +80,12 @@ module tb_ctrl;
   apb_req_t apb_req;
   apb_rsp_t apb_rsp;
   regs_t regs;
+  bin_regs_t bin_regs;
   logic invalidate;
   logic idle;
   logic ray_accept;
   logic [SLOT_W:0] slots_in_use;
+  logic [BIN_CLAIM_W-1:0] bin_claimed;
   logic [2:0] err_valid;
   err_event_t [2:0] err;
   perf_t perf;
@@ -82,10 +101,12 @@ module tb_ctrl;
       .apb_req     (apb_req),
       .apb_rsp     (apb_rsp),
       .regs        (regs),
+      .bin_regs    (bin_regs),
       .invalidate  (invalidate),
       .idle        (idle),
       .ray_accept  (ray_accept),
       .slots_in_use(slots_in_use),
+      .bin_claimed (bin_claimed),
       .err_valid   (err_valid),
       .err         (err),
       .perf        (perf),
@@ -132,6 +153,8 @@ module tb_ctrl;
       SPILL_BASE_LO: return 32'hFFFF_FC00;
       WINDOW_BASE_HI, WINDOW_LIMIT_HI, SPILL_BASE_HI: return 32'h0000_FFFF;
       VISIT_LIMIT: return 32'h00FF_FFFF;
+      BIN_CTRL: return 32'h0000_FF03;
+      BIN_SKIP: return 32'h0000_000F;
       IRQ_ENABLE: return 32'h1;
       default: return 32'h0;
     endcase
@@ -172,6 +195,8 @@ module tb_ctrl;
     foreach (mapped[i]) m_rw[mapped[i]] = '0;
     m_rw[CTRL] = 32'h1;
     m_rw[VISIT_LIMIT] = 32'd4096;
+    m_rw[BIN_CTRL] = BIN_CTRL_RESET;
+    m_rw[BIN_SKIP] = BIN_SKIP_RESET_VALUE;
     m_irq_enable = 1'b0;
     foreach (m_err_count[c]) m_err_count[c] = 0;
     foreach (m_perf[p]) m_perf[p] = 0;
@@ -191,9 +216,9 @@ module tb_ctrl;
       int code = counter_code(addr);
       return code < 2 ? 32'd0 : 32'(m_err_count[code]);
     end
-    if (addr >= PERF && addr < PERF + 32) return m_perf[(int'(addr)-int'(PERF))/4];
+    if (addr >= PERF && addr < PERF + 4 * NUM_PERF) return m_perf[(int'(addr)-int'(PERF))/4];
     case (addr)
-      STATUS: return {7'b0, slots_in_use, 15'b0, idle};
+      STATUS: return {7'b0, slots_in_use, 2'b0, 10'(bin_claimed), 3'b0, unit_idle()};
       VERSION: return VERSION_VALUE;
       IRQ_STATUS: return {31'b0, m_log.size() != 0};
       LOG_STATUS: return {16'(m_dropped), 10'b0, 6'(m_log.size())};
@@ -203,6 +228,10 @@ module tb_ctrl;
       LOG_HEAD1: return m_log.size() == 0 ? 32'd0 : m_log[0].info;
       default: return '0;
     endcase
+  endfunction
+
+  function automatic bit unit_idle();
+    return idle && bin_claimed == 0;
   endfunction
 
   // One clock edge of the model, from the inputs the DUT samples at that edge.
@@ -227,7 +256,7 @@ module tb_ctrl;
 
     if (setup) begin
       m_exp_rdata = apb_req.pwrite ? 32'd0 : model_read(addr);
-      m_exp_err = !is_mapped(addr) || (apb_req.pwrite && (!idle || ray_accept) && (
+      m_exp_err = !is_mapped(addr) || (apb_req.pwrite && (!unit_idle() || ray_accept) && (
                                        is_idle_only(addr) || (addr == CTRL && strb[0] && data[1])));
       m_pop_ok = !apb_req.pwrite && addr == LOG_HEAD1 && m_log.size() != 0;
     end
@@ -242,7 +271,7 @@ module tb_ctrl;
         if (addr == IRQ_ENABLE) m_irq_enable = m_rw[IRQ_ENABLE][0];
       end
       if (counter_code(addr) >= 0) m_err_count[counter_code(addr)] = 0;
-      if (addr >= PERF && addr < PERF + 32) m_perf[(int'(addr)-int'(PERF))/4] = 0;
+      if (addr >= PERF && addr < PERF + 4 * NUM_PERF) m_perf[(int'(addr)-int'(PERF))/4] = 0;
       if (addr == LOG_STATUS) m_dropped = 0;
     end
 
@@ -270,6 +299,8 @@ module tb_ctrl;
     if (perf.visit_xform) m_perf[5]++;
     if (perf.cache_hit) m_perf[6]++;
     if (perf.cache_miss) m_perf[7]++;
+    if (perf.bin_written) m_perf[8]++;
+    if (perf.bin_turn) m_perf[9]++;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -292,6 +323,15 @@ module tb_ctrl;
       check(regs.window_base == address_of(WINDOW_BASE_LO, WINDOW_BASE_HI), "regs.window_base");
       check(regs.spill_base == address_of(SPILL_BASE_LO, SPILL_BASE_HI), "regs.spill_base");
       check(regs.visit_limit == m_rw[VISIT_LIMIT][VISIT_W-1:0], "regs.visit_limit");
+      check(
+          bin_regs.mode == m_rw[BIN_CTRL][1:0] && bin_regs.cell_exp == m_rw[BIN_CTRL][15:8] &&
+                bin_regs.skip == m_rw[BIN_SKIP][3:0],
+          $sformatf(
+          "bin_regs %p, expected BIN_CTRL %08h BIN_SKIP %08h",
+          bin_regs,
+          m_rw[BIN_CTRL],
+          m_rw[BIN_SKIP]
+          ));
       check(regs.window_lines == m_lines, $sformatf(
             "regs.window_lines %0h, expected %0h", regs.window_lines, m_lines));
       check(invalidate == m_invalidate, "invalidate pulse");
@@ -360,6 +400,9 @@ module tb_ctrl;
   int perf_percent = 0;
   int busy_percent = 0;
   int accept_percent = 0;
+  int bin_percent = 0;  // chance of claimed bin buffer entries in a cycle
+  int bin_force = -1;  // claimed entries of every cycle when set
+  perf_t perf_inject[$];  // events of single cycles, ahead of random ones
   int event_code = -1;  // every event has this code when set
   err_event_t inject[$];  // single events on port 0, one a cycle, ahead of random ones
 
@@ -375,9 +418,15 @@ module tb_ctrl;
       err_valid = 3'b001;
       err[0] = inject.pop_front();
     end
-    perf = 7'($urandom) & {7{($urandom % 100) < perf_percent}};
+    perf = perf_t'($urandom) & {$bits(perf_t) {($urandom % 100) < perf_percent}};
     idle = ($urandom % 100) >= busy_percent;
     slots_in_use = idle ? '0 : 9'(1 + $urandom % 256);
+    // mostly up to the buffer depth, sometimes any value of the port
+    if (($urandom % 100) >= bin_percent) bin_claimed = '0;
+    else if ($urandom % 4 == 0) bin_claimed = BIN_CLAIM_W'($urandom) | BIN_CLAIM_W'(1);
+    else bin_claimed = BIN_CLAIM_W'(1 + $urandom % CFG.bin_depth);
+    if (bin_force >= 0) bin_claimed = BIN_CLAIM_W'(bin_force);
+    if (perf_inject.size() != 0) perf = perf_inject.pop_front();
     ray_accept = ($urandom % 100) < accept_percent;
   end
 
@@ -393,11 +442,15 @@ module tb_ctrl;
     apb_read(CTRL, rdata);
     check(rdata == 32'h1, "CTRL reset value");
     apb_read(VERSION, rdata);
-    check(rdata == 32'h0001_0003, "VERSION value");
+    check(rdata == 32'h0001_0004, "VERSION value");
     apb_read(VISIT_LIMIT, rdata);
     check(rdata == 32'd4096, "VISIT_LIMIT reset value");
+    apb_read(BIN_CTRL, rdata);
+    check(rdata == BIN_CTRL_RESET, $sformatf("BIN_CTRL reset value %08h", rdata));
+    apb_read(BIN_SKIP, rdata);
+    check(rdata == BIN_SKIP_RESET_VALUE, $sformatf("BIN_SKIP reset value %08h", rdata));
     foreach (mapped[i]) begin
-      if (!(mapped[i] inside {CTRL, VERSION, VISIT_LIMIT, STATUS, PERF})) begin
+      if (!(mapped[i] inside {CTRL, VERSION, VISIT_LIMIT, STATUS, PERF, BIN_CTRL, BIN_SKIP})) begin
         apb_read(mapped[i], rdata);
         check(rdata == 32'd0, $sformatf("reset value of %03h", mapped[i]));
       end
@@ -428,7 +481,7 @@ module tb_ctrl;
     $display("unmapped addresses");
     while (tried < 200) begin
       logic [11:0] addr = 12'($urandom);
-      if (tried < 40) addr = 12'(tried * 4 + 12'h0E0);
+      if (tried < 40) addr = 12'(tried * 4 + 12'h0E8);
       if (is_mapped(addr)) continue;
       tried++;
       if ($urandom % 2 == 1) apb_write(addr, $urandom);
@@ -482,12 +535,14 @@ module tb_ctrl;
     repeat (100) begin
       logic [11:0] addr = mapped[$urandom%mapped.size()];
       busy_percent = 50;
+      bin_percent  = 30;
       if ($urandom % 3 == 0) addr = CTRL;
       apb_write(addr, $urandom, 4'($urandom));
     end
+    bin_percent = 0;
 
     // idle, but a ray is accepted in the setup cycle
-    busy_percent   = 0;
+    busy_percent = 0;
     accept_percent = 50;
     repeat (100) begin
       logic [11:0] addr = mapped[$urandom%mapped.size()];
@@ -684,6 +739,123 @@ module tb_ctrl;
     perf_percent = 0;
   endtask
 
+  // Binning registers, the idle rule with claimed buffer entries and the bin
+  // counters, with expected values written out here.
+  task automatic test_bin();
+    logic [31:0] rdata;
+    bit slverr;
+    perf_t pulse;
+    $display("binning registers and counters");
+    idle_hold(1'b1);
+
+    // byte strobes, MODE 3 and signed CELL_EXP
+    apb_write(BIN_CTRL, 32'h0000_0000);
+    apb_write(BIN_CTRL, 32'hFFFF_FF03, 4'b0001);
+    apb_read(BIN_CTRL, rdata);
+    check(rdata == 32'h0000_0003 && bin_regs.mode == 2'd3 && bin_regs.cell_exp == 8'sd0, $sformatf(
+          "BIN_CTRL %08h after MODE 3 alone", rdata));
+    apb_write(BIN_CTRL, 32'h0000_FD00, 4'b0010);
+    apb_read(BIN_CTRL, rdata);
+    check(rdata == 32'h0000_FD03 && bin_regs.mode == 2'd3 && bin_regs.cell_exp == -8'sd3, $sformatf(
+          "BIN_CTRL %08h, cell_exp %0d after CELL_EXP -3", rdata, bin_regs.cell_exp));
+    apb_write(BIN_CTRL, 32'hFFFF_80FC);
+    apb_read(BIN_CTRL, rdata);
+    check(rdata == 32'h0000_8000 && bin_regs.mode == 2'd0 && bin_regs.cell_exp == -8'sd128,
+          $sformatf("BIN_CTRL %08h after CELL_EXP -128", rdata));
+    apb_write(BIN_CTRL, 32'h0000_7F02, 4'b1100);
+    apb_read(BIN_CTRL, rdata);
+    check(rdata == 32'h0000_8000, "BIN_CTRL written without its byte strobes");
+    apb_write(BIN_CTRL, 32'h0000_7F02);
+    apb_read(BIN_CTRL, rdata);
+    check(rdata == 32'h0000_7F02 && bin_regs.mode == 2'd2 && bin_regs.cell_exp == 8'sd127,
+          $sformatf("BIN_CTRL %08h after CELL_EXP 127", rdata));
+    apb_write(BIN_SKIP, 32'h0000_0009);
+    apb_write(BIN_SKIP, 32'hFFFF_FFF5, 4'b1110);
+    apb_read(BIN_SKIP, rdata);
+    check(rdata == 32'h0000_0009, "BIN_SKIP written without byte 0");
+    apb_write(BIN_SKIP, 32'hFFFF_FFF5, 4'b0001);
+    apb_read(BIN_SKIP, rdata);
+    check(rdata == 32'h0000_0005 && bin_regs.skip == 4'd5, $sformatf("BIN_SKIP %08h", rdata));
+
+    // writable while busy and with claimed entries
+    busy_percent = 100;
+    bin_force = 3;
+    apb_xfer(1'b1, BIN_SKIP, 32'h0000_000C, 4'hF, rdata, slverr);
+    check(!slverr, "BIN_SKIP write refused while busy");
+    apb_xfer(1'b1, BIN_CTRL, 32'h0000_0101, 4'hF, rdata, slverr);
+    check(!slverr, "BIN_CTRL write refused while busy");
+    apb_read(BIN_SKIP, rdata);
+    check(rdata == 32'h0000_000C, "BIN_SKIP written while busy");
+    apb_read(BIN_CTRL, rdata);
+    check(rdata == 32'h0000_0101, "BIN_CTRL written while busy");
+
+    // claimed entries keep the unit busy
+    busy_percent = 0;
+    bin_force = 37;
+    cycles(2);
+    apb_read(STATUS, rdata);
+    check(rdata == 32'h0000_0250, $sformatf("STATUS %08h with 37 claimed entries", rdata));
+    apb_xfer(1'b1, WINDOW_BASE_LO, 32'h0000_4480, 4'hF, rdata, slverr);
+    check(slverr, "window write accepted with claimed bin entries");
+    apb_xfer(1'b1, CTRL, 32'h0000_0003, 4'hF, rdata, slverr);
+    check(slverr, "invalidate accepted with claimed bin entries");
+    bin_force = CFG.bin_depth;
+    cycles(2);
+    apb_read(STATUS, rdata);
+    check(rdata == 32'(CFG.bin_depth) << 4, $sformatf("STATUS %08h with a full buffer", rdata));
+    bin_force = 2 ** BIN_CLAIM_W - 1;
+    cycles(2);
+    apb_read(STATUS, rdata);
+    check(rdata == (32'(2 ** BIN_CLAIM_W - 1) << 4), $sformatf(
+          "STATUS %08h with every BIN_ENTRIES bit", rdata));
+    bin_force = 0;
+    cycles(2);
+    apb_read(STATUS, rdata);
+    check(rdata == 32'h0000_0001, $sformatf("STATUS %08h idle", rdata));
+    apb_xfer(1'b1, WINDOW_BASE_LO, 32'h0000_4480, 4'hF, rdata, slverr);
+    check(!slverr, "window write refused while idle");
+    apb_read(WINDOW_BASE_LO, rdata);
+    check(rdata == 32'h0000_4480, "window written while idle");
+    bin_force = -1;
+
+    // counters count, clear and wrap
+    apb_write(PERF_BIN_RAYS, 32'h0, 4'h0);
+    apb_write(PERF_BIN_TURNS, 32'h0);
+    apb_write(PERF + 12'(4 * 7), 32'h0);
+    pulse = '0;
+    pulse.bin_written = 1'b1;
+    repeat (7) perf_inject.push_back(pulse);
+    pulse = '0;
+    perf_inject.push_back(pulse);
+    pulse.bin_turn = 1'b1;
+    repeat (3) perf_inject.push_back(pulse);
+    pulse.bin_written = 1'b1;
+    repeat (2) perf_inject.push_back(pulse);
+    cycles(16);
+    apb_read(PERF_BIN_RAYS, rdata);
+    check(rdata == 32'd9, $sformatf("PERF_BIN_RAYS %0d after nine rays", rdata));
+    apb_read(PERF_BIN_TURNS, rdata);
+    check(rdata == 32'd5, $sformatf("PERF_BIN_TURNS %0d after five turns", rdata));
+    apb_read(PERF + 12'(4 * 7), rdata);
+    check(rdata == 32'd0, "bin events counted as cache misses");
+    apb_write(PERF_BIN_RAYS, 32'hFFFF_FFFF);
+    apb_read(PERF_BIN_RAYS, rdata);
+    check(rdata == 32'd0, "PERF_BIN_RAYS not cleared by a write");
+    apb_read(PERF_BIN_TURNS, rdata);
+    check(rdata == 32'd5, "PERF_BIN_TURNS cleared by another address");
+    @(negedge clk);
+    dut.perf_count_q[9] = 32'hFFFF_FFFE;
+    m_perf[9] = 32'hFFFF_FFFE;
+    pulse = '0;
+    pulse.bin_turn = 1'b1;
+    repeat (3) perf_inject.push_back(pulse);
+    cycles(6);
+    apb_read(PERF_BIN_TURNS, rdata);
+    check(rdata == 32'd1, $sformatf("PERF_BIN_TURNS %0d after wrapping", rdata));
+    apb_write(BIN_CTRL, BIN_CTRL_RESET);
+    apb_write(BIN_SKIP, BIN_SKIP_RESET_VALUE);
+  endtask
+
   task automatic test_traffic();
     logic [31:0] rdata;
     $display("random traffic");
@@ -691,6 +863,7 @@ module tb_ctrl;
     perf_percent   = 50;
     busy_percent   = 30;
     accept_percent = 10;
+    bin_percent    = 20;
     repeat (2000) begin
       logic [11:0] addr = mapped[$urandom%mapped.size()];
       if ($urandom % 8 == 0) addr = 12'($urandom);
@@ -748,6 +921,7 @@ module tb_ctrl;
     perf = '0;
     idle = 1'b1;
     slots_in_use = '0;
+    bin_claimed = '0;
     cycles(3);
     check(!apb_rsp.pready && !apb_rsp.pslverr && apb_rsp.prdata == 0,
           "PREADY and PSLVERR low and PRDATA zero in reset");
@@ -760,6 +934,7 @@ module tb_ctrl;
     test_log();
     test_time_code();
     test_perf();
+    test_bin();
     test_saturation();
     test_traffic();
     test_reset_in_traffic();
