@@ -28,7 +28,8 @@ No structure needs an initialization sweep.
 A reset abandons every transaction in flight. The AXI4 slave must be reset
 together with the unit, because responses to abandoned reads and writes would
 otherwise arrive at a unit that has no record of them. Registers return to
-their reset values, the error log is emptied and every slot is free.
+their reset values, the error log is emptied, the bin buffer is empty and
+every slot is free.
 
 Ports
 -----
@@ -908,8 +909,8 @@ Final responses and slots
 Every accepted ray gets exactly one final response. Final responses and
 candidates of different rays leave in any order. A slot is free again once
 its final response has been accepted and no AXI transaction of the slot is
-outstanding. The unit takes a new ray only while a slot is free, and a ray
-retired at intake never takes one.
+outstanding. A ray takes a slot when the bin buffer releases it (see Ray
+binning), and a ray retired at intake never takes one.
 
 Stack spill and fill
 ~~~~~~~~~~~~~~~~~~~~
@@ -976,6 +977,114 @@ after the ray has written it, and the window and spill base change only
 while the unit is idle, so every block that a ray reads was checked when it
 was written.
 
+Ray binning
+-----------
+
+Accepted good rays wait in a bin buffer before they take a slot. The buffer
+sorts them into 64 bins by a key of the origin's cell and releases them to
+free slots one bin at a time, so rays that take slots together start in the
+same region of the scene and share the lines they read first. Binning never
+changes a ray's result, its response or its log events. It changes only the
+order in which rays take slots, and so the order and timing of responses.
+
+Acceptance and release
+~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer holds 256 rays. Every accepted ray claims a buffer entry and a
+place in the retire FIFO at acceptance, and ``ray_ready`` is high while both
+have an unclaimed entry and ENABLE is set. A ray is screened in the cycle
+after its acceptance. A bad ray leaves its buffer claim there, is retired
+with its status as in release 1.3, and never takes a slot or enters a bin. A
+good ray leaves its retire claim and enters its bin. A ray that has been
+released leaves its buffer claim, and an entry left in a cycle can be claimed
+from the next cycle on.
+
+A ray is released when a slot is free, and it takes that slot. The rays of
+one bin are released in the order of their acceptance. A slot freed in a
+cycle can be taken from the next cycle on. The unit never leaves a slot free
+while the buffer holds a ray for more than one cycle, and that cycle falls
+where one turn ends and the next starts (below). A ray that finds the buffer
+empty and a slot free is released at once, without a turn, and takes its
+slot two cycles later after acceptance than in release 1.3.
+
+STATUS.BIN_ENTRIES counts the claimed buffer entries: accepted rays that
+have been neither released nor retired, including a ray in the cycle after
+its acceptance. The unit is idle only when BIN_ENTRIES is zero as well (see
+Registers). A reset abandons the rays in the buffer with every other ray in
+flight, and none of them gets a response.
+
+Bin key
+~~~~~~~
+
+BIN_CTRL.MODE selects the key, and BIN_CTRL.CELL_EXP (signed, -128 to 127)
+sets the cell size 2^CELL_EXP. For each axis a the cell index is
+
+   c_a = floor(o_a x 2^-CELL_EXP)
+
+taken exactly, as a two's complement integer of unbounded width. Only the
+two low bits of c_a are used, and they are exact for every finite origin,
+however large. An origin component of +0 or -0 gives c_a = 0, a component in
+[0, 2^CELL_EXP) gives 0, one in [-2^CELL_EXP, 0) gives -1 (low bits 11), and
+a subnormal component is taken at its exact value like any other.
+
+========  =======================  ==========================================
+MODE      Name                     Key (bit 5 first)
+========  =======================  ==========================================
+0         OFF                      0
+1         CELL                     c_z[1:0], c_y[1:0], c_x[1:0]
+2         CELL_OCTANT              s_z, s_y, s_x, c_z[0], c_y[0], c_x[0]
+3         reserved                 0, as OFF
+========  =======================  ==========================================
+
+s_a is the sign bit of direction component a, so -0 counts as negative.
+CELL repeats every four cells on each axis and CELL_OCTANT every two. With
+MODE = OFF every ray is in bin 0, and rays take slots in the order of their
+acceptance.
+
+Release order
+~~~~~~~~~~~~~
+
+Rays are released in turns. A turn releases from one bin, one ray a cycle
+while a slot is free, and ends after the release that empties the bin or
+after the release that brings the number of rays released since reset to a
+multiple of 32. A ray released without a turn counts in that number. The
+scheduler's age class moves on after every 32 rays that take a slot, so a
+turn fills at most one age class. A ray that enters the turn's bin in the
+cycle of its last ray's release keeps the turn going.
+
+The first release of the next turn comes two cycles after the last release
+of the turn before, or as soon as a ray and a slot are there while no turn
+runs. The turn is chosen from the bins as they stand in the cycle before its
+first release:
+
+1. A bin that holds a ray and has been passed over by at least BIN_SKIP
+   turns goes first. Among such bins the first after the bin of the last
+   turn, in increasing index with wrap-around, is chosen, and the bin of the
+   last turn comes last. After reset the bin of the last turn is 63.
+2. Otherwise the bin that holds the most rays is chosen, the lower index on
+   a tie.
+
+Every bin keeps a count of the turns it has been passed over, from 0 to 15.
+When a turn starts, its own bin's count is cleared, and the count of every
+other bin that holds a ray goes up by one, up to 15. A turn never starts on
+an empty bin. With BIN_SKIP = 0 every bin that holds a ray qualifies under
+rule 1, and the bins take turns round robin.
+
+Wait bound. Between two turns of a bin that holds rays, at most BIN_SKIP +
+63 turns of other bins start. Every turn releases at least one ray, so a ray
+that is p-th in its bin is released within p turns of its bin, and within
+p x (BIN_SKIP + 64) turns in all. A turn of its bin that starts on a multiple
+of 32 releases 32 rays or empties the bin. No bound in cycles exists,
+because slots can be held for any time by rays that wait for a resume.
+
+Register writes. BIN_CTRL and BIN_SKIP can be written at any time. A ray
+accepted two or more cycles after the access phase of a BIN_CTRL write is
+keyed with the new value, a ray accepted earlier with the old one, and a ray
+accepted in the access cycle or the one after it with either. Rays already
+in a bin stay there. A BIN_SKIP write applies to turns that start two or
+more cycles after its access phase, and a turn in progress runs to its end
+under the rule that started it.
+
 Where requests meet
 -------------------
 
@@ -1004,6 +1113,11 @@ resume for a slot that was freed and reused  dropped with BAD_RESUME unless hand
 spill write and later fill of one ray        the fill is issued after the write response
 spill block outside the window               not written, and the ray ends with WINDOW at its next step
 register write while the unit is busy        window, spill base and invalidate get PSLVERR
+a release and an acceptance in one cycle      independent; the released entry is free for acceptances from the next cycle
+a free and a release in one cycle            the release takes another free slot; the freed slot can be taken from the next cycle
+a BIN_CTRL or BIN_SKIP write during a turn   the turn runs on; the new values apply as stated in Release order
+a window write the cycle after an acceptance  the ray holds a buffer entry, so the write gets PSLVERR
+reset with rays in the bin buffer            the rays are abandoned with no response, like rays in slots
 ===========================================  ===============================================
 
 A ray waiting on a miss register is never starved: the replay of its line
@@ -1057,8 +1171,8 @@ reads zero and gets ``PSLVERR``.
 Address      Name                Access        Reset       Fields
 ===========  ==================  ============  ==========  ===================================================
 0x000        CTRL                rw            0x1         0 ENABLE, 1 INVALIDATE (write 1, reads 0, idle only)
-0x004        STATUS              ro            \-          0 IDLE, 24:16 SLOTS_IN_USE
-0x008        VERSION             ro            0x00010003  31:16 major release, 15:0 minor release
+0x004        STATUS              ro            \-          0 IDLE, 13:4 BIN_ENTRIES, 24:16 SLOTS_IN_USE
+0x008        VERSION             ro            0x00010004  31:16 major release, 15:0 minor release
 0x010        WINDOW_BASE_LO      rw, idle      0           31:7 address bits 31:7, 6:0 read 0
 0x014        WINDOW_BASE_HI      rw, idle      0           15:0 address bits 47:32
 0x018        WINDOW_LIMIT_LO     rw, idle      0           31:7 address bits 31:7 (exclusive limit)
@@ -1073,6 +1187,8 @@ Address      Name                Access        Reset       Fields
 0x084        LOG_HEAD0           ro            0           31 valid, 30:29 read 0, 28:24 code, 23:16 slot, 15:0 tag
 0x088        LOG_HEAD1           ro, pop       0           info of the head entry, a read pops it
 0x090        ERR_COUNT_TIME      ro, wc        0           saturating count of events with code 16 (BAD_TIME)
+0x0A0        BIN_CTRL            rw            0x00000401  1:0 MODE, 15:8 CELL_EXP (signed)
+0x0A4        BIN_SKIP            rw            0xF         3:0 BIN_SKIP
 0x0C0        PERF_CYCLES         ro, wc        0           cycles since the last clear
 0x0C4        PERF_RAYS_ACCEPTED  ro, wc        0           ray requests accepted, bad ones included
 0x0C8        PERF_RAYS_RETIRED   ro, wc        0           final responses accepted by the shader
@@ -1081,6 +1197,8 @@ Address      Name                Access        Reset       Fields
 0x0D4        PERF_VISITS_XFORM   ro, wc        0           instance records delivered
 0x0D8        PERF_CACHE_HITS     ro, wc        0           lookups that hit
 0x0DC        PERF_CACHE_MISSES   ro, wc        0           lookups that missed
+0x0E0        PERF_BIN_RAYS       ro, wc        0           rays that entered a bin (not those released at once)
+0x0E4        PERF_BIN_TURNS      ro, wc        0           turns of the bin buffer started
 ===========  ==================  ============  ==========  ===================================================
 
 ``wc`` means that a write of any value clears the register (for LOG_STATUS,
@@ -1091,8 +1209,8 @@ line, like an FP32 node. Writes to read-only registers are ignored without
 an error. An address that is not a multiple of four is
 unmapped. ``PPROT`` is ignored.
 
-The unit is idle when no slot is in use and no AXI transaction is
-outstanding. Window base and limit, spill base and INVALIDATE can be written
+The unit is idle when no slot is in use, no bin buffer entry is claimed
+and no AXI transaction is outstanding. Window base and limit, spill base and INVALIDATE can be written
 only while the unit is idle. A write to them at any other time gets
 ``PSLVERR`` and changes nothing, so every check in flight uses the register
 values it started with. A ray accepted in the write's setup cycle makes the
