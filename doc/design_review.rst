@@ -440,3 +440,74 @@ test.
        a nonzero rounding of a zero component, thin slabs far along the
        ray, zero slopes of each sign) and the float64 check on every
        oriented child; ``make ref-test``: the model's directed checks
+   * - A bounce warp's 32 rays start on one patch and walk the same lower
+       TLAS path, record and BLAS path. A cosine hemisphere covers four to
+       seven octants, so a key by direction octant cuts the warp into
+       pieces of five to eight rays released a round of bins apart, and
+       each piece reads the patch's path again after its lines have left
+       the cache.
+     - high
+     - The key is the origin's cell (the two low bits of each axis's cell
+       index, 64 bins). The octant is an option with one cell bit, and the
+       study runs every mode including off.
+     - ``make bin-study`` (test plan, Binning study); ``make test``: cases
+       ``bench_bounce`` and ``bench_bounce_off``
+   * - A turn of up to 32 rays starts on an epoch boundary and ends early at
+       an empty bin after 20 rays. The next turn's first 12 rays join the
+       same age class and its other 20 the next, so every class after it
+       mixes two bins served an epoch apart.
+     - medium
+     - A turn also ends where the count of released rays reaches a multiple
+       of the epoch size, so it fills at most one age class.
+     - bin unit test, turn-end phases (empty bin, epoch boundary, a
+       bypassed ray in the count); cover points ``c_bin_epoch_end`` and
+       ``c_bin_empty_end``
+   * - With 256 slots busy and 256 rays buffered, the mean wait in the
+       buffer equals the mean ray lifetime, so a 4,096-cycle wait limit is
+       passed by nearly every head and fullest-first never acts. A 15-bit
+       head stamp wraps below a long ray's lifetime, and nothing held the
+       stamp of the next head.
+     - medium
+     - No stamps. Each bin counts the turns it is passed over, and a bin
+       at BIN_SKIP goes first.
+     - bin unit test, skip phase (one large bin and many single-ray bins)
+       and the bound checked at every turn start; cover point
+       ``c_bin_skip_override``; proof ``bin bound``
+   * - A turn quota register of zero ends every turn at once. No ray is
+       released, the slots drain, the buffer stays full and accepted rays
+       never get a response.
+     - medium
+     - No quota register. A turn ends at an empty bin or the epoch
+       boundary, and BIN_SKIP = 0 means round robin over non-empty bins.
+     - bin unit test with BIN_SKIP 0 and 15; ``make test``: case
+       ``bin_writes``
+   * - The choice is pipelined. Bins 2 and 5 hold one ray each and three
+       slots free at once. The choice for the third cycle still counts bin
+       2's ray and names bin 2 again, so either a free slot idles while a
+       bin holds rays or the stale head is released twice and one tag gets
+       two responses.
+     - low
+     - A new turn starts only in a cycle after one without a release, from
+       a choice made on the counts of that cycle, so it never names an
+       empty bin and no entry is released twice. Register writes apply to
+       choices made after them.
+     - bin unit test, single-ray bins released in consecutive cycles;
+       assertions on the release of a free entry and on the counts; proof
+       ``bin lists``
+   * - The stated wait bound assumed one turn of the ray's bin, but a ray
+       96th in its bin needs three of its bin's turns with other bins
+       between them.
+     - low
+     - The specification states the bound in turns from the position in the
+       bin, BIN_SKIP and the number of bins, and none in cycles, because
+       slots can be held by rays that wait for a resume.
+     - bin unit test, bound checked at every turn start; proof ``bin
+       bound``
+   * - A ray accepted in cycle t is neither buffered nor in a slot in cycle
+       t+1. A window write then passes the idle check and the ray starts
+       under the new window.
+     - low
+     - IDLE requires no claimed buffer entry, and a ray holds its claim from
+       acceptance until its release or retirement.
+     - ``make test``: case ``window_after_accept``; control unit test
+       (PSLVERR while entries are claimed)
