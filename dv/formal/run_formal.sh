@@ -36,6 +36,9 @@ sched progress
 sched order_epoch1
 sched progress_epoch1
 sched cover
+sched merge_slots8
+sched merge_slots4
+sched merge_slots4_epoch2
 mshr order
 mshr progress
 mshr cover

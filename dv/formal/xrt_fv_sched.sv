@@ -225,7 +225,9 @@ module xrt_fv_sched
   logic pick_ok;
   assign pick_ok = !rst_n || !pop || (state_h[pick_index] == SLOT_QUEUED
       && pick.line == line_t'(line_h[pick_index]) && pick.kind == FETCH_NODE);
+`ifndef FV_MERGE
   assert property (@(posedge clk) pick_ok);
+`endif
 
   // A queued slot is picked within the starvation bound
   logic bound_ok;
@@ -239,7 +241,9 @@ module xrt_fv_sched
     end
     bound_ok = bound_ok || !rst_n;
   end
+`ifndef FV_MERGE
   assert property (@(posedge clk) bound_ok);
+`endif
 
   // Age classes match the shadow, and the class given to new rays holds only
   // the ray that opened it.
@@ -288,6 +292,99 @@ module xrt_fv_sched
     age_order_ok = age_order_ok || !rst_n;
   end
   assert property (@(posedge clk) age_order_ok);
+
+  // No two candidate registers name one slot
+  logic distinct_ok;
+  always_comb begin
+    distinct_ok = 1'b1;
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      for (int j = k + 1; j < NUM_CLASSES; j++) begin
+        if (u_sched.cand_valid_q[k] && u_sched.cand_valid_q[j]
+            && u_sched.cand_slot_q[k] == u_sched.cand_slot_q[j]) begin
+          distinct_ok = 1'b0;
+        end
+      end
+    end
+    distinct_ok = distinct_ok || !rst_n;
+  end
+  assert property (@(posedge clk) distinct_ok);
+
+`ifdef FV_MERGE
+  // STRENGTHENING
+  // Invariants for k-induction. A queued slot sits in one place at most: the
+  // ready set, a FIFO entry, the RAM read, the spare or the output register.
+  localparam int FRONT_DEPTH = CFG.express_depth;
+  localparam int FRONT_W = $clog2(FRONT_DEPTH + 1);
+  localparam int ORDER_W = $clog2(NUM_SLOTS + 1);
+  localparam int PLACES_W = $clog2(NUM_SLOTS + FRONT_DEPTH + 5);
+
+  logic [NUM_SLOTS-1:0][PLACES_W-1:0] places_h;
+  logic                               fifos_ok;
+  logic                               places_ok;
+  logic                               candidates_ok;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      places_h[s] = PLACES_W'(u_sched.ready_q[s])
+          + PLACES_W'(u_sched.read_pending_q && u_sched.read_slot_q == INDEX_W'(s))
+          + PLACES_W'(u_sched.spare_valid_q && u_sched.spare_q.slot[INDEX_W-1:0] == INDEX_W'(s))
+          + PLACES_W'(u_sched.out_valid_q && u_sched.out_q.slot[INDEX_W-1:0] == INDEX_W'(s));
+      for (int i = 0; i < FRONT_DEPTH; i++) begin
+        places_h[s] = places_h[s] + PLACES_W'(
+            FRONT_W'((i + FRONT_DEPTH - 32'(u_sched.u_express_fifo.read_pointer)) % FRONT_DEPTH)
+            < u_sched.u_express_fifo.count
+            && u_sched.u_express_fifo.storage[i].slot[INDEX_W-1:0] == INDEX_W'(s));
+      end
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        places_h[s] = places_h[s] + PLACES_W'(
+            ORDER_W'((i + NUM_SLOTS - 32'(u_sched.u_express_order.read_pointer)) % NUM_SLOTS)
+            < u_sched.u_express_order.count
+            && u_sched.u_express_order.storage[i] == INDEX_W'(s));
+      end
+    end
+  end
+
+  always_comb begin
+    fifos_ok = 32'(u_sched.u_express_fifo.count) <= FRONT_DEPTH
+        && u_sched.u_express_fifo.out_valid == (u_sched.u_express_fifo.count != '0)
+        && 32'(u_sched.u_express_fifo.write_pointer) == (32'(u_sched.u_express_fifo.read_pointer)
+        + 32'(u_sched.u_express_fifo.count)) % FRONT_DEPTH
+        && 32'(u_sched.u_express_order.count) <= NUM_SLOTS
+        && u_sched.u_express_order.out_valid == (u_sched.u_express_order.count != '0)
+        && 32'(u_sched.u_express_order.write_pointer) == (32'(u_sched.u_express_order.read_pointer)
+        + 32'(u_sched.u_express_order.count)) % NUM_SLOTS;
+    fifos_ok = fifos_ok || !rst_n;
+  end
+
+  always_comb begin
+    places_ok = u_sched.epoch_rays_q == epoch_count_h;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      places_ok = places_ok && state_h[s] <= SLOT_QUEUED
+          && aged_h[s] == (state_h[s] != SLOT_FREE)
+          && places_h[s] <= PLACES_W'(1)
+          && (places_h[s] == '0 || state_h[s] == SLOT_QUEUED);
+    end
+    places_ok = places_ok && !(u_sched.spare_valid_q && u_sched.read_pending_q)
+        && (!u_sched.spare_valid_q || u_sched.out_valid_q);
+    places_ok = places_ok || !rst_n;
+  end
+
+  // A claimed starvation turn is the one reason for a ready slot to have no
+  // candidate in its class.
+  always_comb begin
+    candidates_ok = !u_sched.starve_fresh || u_sched.ready_q[u_sched.starve_slot_q];
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      candidates_ok = candidates_ok && (!(u_sched.ready_q[s] && ready_before_h[s])
+          || (u_sched.starve_claim && u_sched.starve_slot_q == INDEX_W'(s))
+          || u_sched.cand_valid_q[class_h[s]]);
+    end
+    candidates_ok = candidates_ok || !rst_n;
+  end
+
+  assert property (@(posedge clk) fifos_ok);
+  assert property (@(posedge clk) places_ok);
+  assert property (@(posedge clk) candidates_ok);
+`endif
 
 `ifdef FV_COVER
   // REACHABILITY

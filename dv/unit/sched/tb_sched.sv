@@ -121,6 +121,20 @@ module tb_sched;
   longint lap_checks = 0;
   longint longest_lap = 0;
 
+  // Class changes of the last HISTORY cycles, newest last, so that each age
+  // pick is checked against the classes of the cycle it was issued in
+  localparam int HISTORY = 64;
+  longint change_cycle[$];
+  int change_slot[$];
+  longint change_epoch[$];  // epoch of the slot before the change
+  longint history_floor;  // classes are known from this cycle on
+
+  // Merges of the last HISTORY cycles
+  longint merge_cycle[$];
+  longint merge_reused[$];
+  bit merge_fresh[$];  // a ray of the reused class became ready the cycle before
+  bit merge_idle[$];  // no ray of the reused class was queued
+
   // Merge coincidences
   longint last_merge_cycle = -10;
   longint last_merge_epoch = -1;
@@ -164,6 +178,14 @@ module tb_sched;
     current_epoch = 0;
     epoch_rays = 0;
     merged_at.delete();
+    change_cycle.delete();
+    change_slot.delete();
+    change_epoch.delete();
+    history_floor = -1;
+    merge_cycle.delete();
+    merge_reused.delete();
+    merge_fresh.delete();
+    merge_idle.delete();
     express_queue.delete();
     direct_outstanding = 0;
     order_outstanding = 0;
@@ -195,6 +217,37 @@ module tb_sched;
     return count;
   endfunction
 
+  function automatic void note_change(int slot, longint epoch);
+    change_cycle.push_back(cycle);
+    change_slot.push_back(slot);
+    change_epoch.push_back(epoch);
+  endfunction
+
+  function automatic void trim_history();
+    while (change_cycle.size() != 0 && change_cycle[0] < cycle - HISTORY) begin
+      history_floor = change_cycle[0];
+      void'(change_cycle.pop_front());
+      void'(change_slot.pop_front());
+      void'(change_epoch.pop_front());
+    end
+    while (merge_cycle.size() != 0 && merge_cycle[0] < cycle - HISTORY) begin
+      void'(merge_cycle.pop_front());
+      void'(merge_reused.pop_front());
+      void'(merge_fresh.pop_front());
+      void'(merge_idle.pop_front());
+    end
+  endfunction
+
+  // Epochs as the DUT holds them during cycle AT, which has seen the class
+  // changes of the cycles before it only
+  function automatic void epochs_in(input longint at, output longint epochs[SLOTS]);
+    foreach (epochs[x]) epochs[x] = epoch_of[x];
+    check(at > history_floor, $sformatf("class history does not reach back to cycle %0d", at));
+    for (int i = change_cycle.size() - 1; i >= 0 && change_cycle[i] >= at; i--) begin
+      epochs[change_slot[i]] = change_epoch[i];
+    end
+  endfunction
+
   // Epoch rule: a new ray opens the next epoch once the current one holds
   // EPOCH_RAYS rays. The class the new epoch reuses joins the second-oldest
   // class in the same cycle, so the oldest live epoch is never more than
@@ -212,9 +265,20 @@ module tb_sched;
     last_merge_cycle = cycle;
     last_merge_epoch = target;
     target_count = live.exists(target) ? live[target] : 0;
+    merge_cycle.push_back(cycle);
+    merge_reused.push_back(reused);
+    merge_fresh.push_back(1'b0);
+    merge_idle.push_back(1'b1);
+    foreach (state[x]) begin
+      if (state[x] == QUEUED && !is_express[x] && epoch_of[x] == reused) begin
+        merge_idle[$] = 1'b0;
+        if (push_cycle[x] == cycle - 1) merge_fresh[$] = 1'b1;
+      end
+    end
     foreach (state[x]) begin
       if (state[x] == IDLE) continue;
       if (epoch_of[x] == reused) begin
+        note_change(x, epoch_of[x]);
         epoch_of[x] = target;
         merged_at[x] = cycle;
         passed_before[x] += overtakes[x];
@@ -235,27 +299,53 @@ module tb_sched;
     end
     epoch_rays++;
     foreach (state[x]) if (state[x] != IDLE && epoch_of[x] == current_epoch) rivals[x]++;
+    note_change(slot, -1);
     epoch_of[slot] = current_epoch;
     if (!live.exists(current_epoch)) live[current_epoch] = 0;
     live[current_epoch]++;
   endfunction
 
+  // Age picks issued in the cycle of a merge, by the class they take
+  longint pick_oldest = 0;
+  longint pick_second_fresh = 0;  // while a ray of the oldest class has just become ready
+  longint pick_second_idle = 0;  // while the oldest class has no queued ray
+  longint pick_current = 0;
+  longint pick_other = 0;
+
+  function automatic void merge_pick(int slot, longint issue, longint epoch);
+    foreach (merge_cycle[i]) begin
+      if (merge_cycle[i] != issue) continue;
+      if (epoch == merge_reused[i]) pick_oldest++;
+      else if (epoch == merge_reused[i] + 1 && merge_fresh[i]) pick_second_fresh++;
+      else if (epoch == merge_reused[i] + 1 && merge_idle[i]) pick_second_idle++;
+      else if (epoch == merge_reused[i] + CLASSES - 1) pick_current++;
+      else pick_other++;
+    end
+  endfunction
+
+  // The classes are those of the issue cycle, so a merge between the issue
+  // and the pick hides no violation. A pick of its own class that a ray saw
+  // before a merge moved it counts towards its old class.
   function automatic void check_age(int slot, longint issue);
+    longint epochs[SLOTS];
     age_checked++;
+    epochs_in(issue, epochs);
     foreach (state[x]) begin
       if (x != slot && state[x] == QUEUED && !is_express[x] && push_cycle[x] <= issue - 2) begin
-        if (epoch_of[x] < epoch_of[slot]) check(0, $sformatf(
+        if (epochs[x] < epochs[slot]) check(0, $sformatf(
               "slot %0d (epoch %0d) issued at %0d before slot %0d (epoch %0d)",
               slot,
-              epoch_of[slot],
+              epochs[slot],
               issue,
               x,
-              epoch_of[x]
+              epochs[x]
               ));
-        if (epoch_of[x] == epoch_of[slot]) overtakes[x]++;
-        else outranked[x] = 1'b1;
+        if (epochs[x] != epochs[slot]) outranked[x] = 1'b1;
+        else if (epochs[x] == epoch_of[x]) overtakes[x]++;
+        else passed_before[x]++;
       end
     end
+    merge_pick(slot, issue, epochs[slot]);
     // An express push in the cycle of the issue already holds the age pick back.
     foreach (state[x]) begin
       if (is_express[x] && state[x] == QUEUED && push_cycle[x] <= issue) begin
@@ -369,6 +459,7 @@ module tb_sched;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
+      trim_history();
 
       if (!pick_ready) last_stall = cycle;
 
@@ -508,6 +599,97 @@ module tb_sched;
       end
     end
   end
+
+  // PROOF INVARIANTS
+  // The invariants of the scheduler's merge proofs, with the slot model and
+  // the reference epochs in place of the proof's shadow. They are formed a
+  // little after the falling edge, once the driver and the monitor are done,
+  // and checked at the next rising edge.
+
+  bit ready_before[SLOTS];
+  bit proof_classes_ok = 1'b1;
+  bit proof_places_ok = 1'b1;
+  bit proof_fifos_ok = 1'b1;
+  bit proof_candidates_ok = 1'b1;
+
+  always @(posedge clk) begin
+    foreach (ready_before[x]) ready_before[x] <= dut.ready_q[x];
+  end
+
+  always @(negedge clk) begin
+    automatic int places[SLOTS];
+    automatic int members[CLASSES];
+    automatic int front_count;
+    automatic int front_read;
+    automatic int order_count;
+    automatic int order_read;
+    #1;
+    front_count = int'(dut.u_express_fifo.count);
+    front_read = int'(dut.u_express_fifo.read_pointer);
+    order_count = int'(dut.u_express_order.count);
+    order_read = int'(dut.u_express_order.read_pointer);
+
+    // classes and live counts
+    proof_classes_ok = int'(dut.epoch_q) == current_epoch % CLASSES &&
+        int'(dut.epoch_rays_q) == epoch_rays;
+    foreach (members[k]) members[k] = 0;
+    foreach (state[x]) begin
+      if (state[x] == IDLE) begin
+        proof_classes_ok &= !dut.aged_q[x];
+      end else begin
+        proof_classes_ok &= dut.aged_q[x] && int'(dut.class_q[x]) == epoch_of[x] % CLASSES;
+        members[epoch_of[x]%CLASSES]++;
+      end
+    end
+    foreach (members[k]) proof_classes_ok &= int'(dut.live_q[k]) == members[k];
+
+    // each queued slot in one place at most
+    foreach (places[x]) places[x] = int'(dut.ready_q[x]);
+    if (dut.read_pending_q) places[dut.read_slot_q]++;
+    if (dut.spare_valid_q && int'(dut.spare_q.slot) < SLOTS) places[dut.spare_q.slot]++;
+    if (dut.out_valid_q && int'(dut.out_q.slot) < SLOTS) places[dut.out_q.slot]++;
+    for (int i = 0; i < front_count && i < EXPRESS_DEPTH; i++) begin
+      automatic int slot = int'(dut.u_express_fifo.storage[(front_read+i)%EXPRESS_DEPTH].slot);
+      if (slot < SLOTS) places[slot]++;
+    end
+    for (int i = 0; i < order_count && i < SLOTS; i++) begin
+      places[dut.u_express_order.storage[(order_read+i)%SLOTS]]++;
+    end
+    proof_places_ok = !(dut.spare_valid_q && dut.read_pending_q) &&
+        (!dut.spare_valid_q || dut.out_valid_q) &&
+        (!dut.spare_valid_q || int'(dut.spare_q.slot) < SLOTS) &&
+        (!dut.out_valid_q || int'(dut.out_q.slot) < SLOTS);
+    foreach (places[x]) proof_places_ok &= places[x] <= 1 && (places[x] == 0 || state[x] == QUEUED);
+
+    // FIFO pointers
+    proof_fifos_ok = front_count <= EXPRESS_DEPTH && dut.u_express_fifo.out_valid == (front_count != 0) &&
+        int'(dut.u_express_fifo.write_pointer) == (front_read + front_count) % EXPRESS_DEPTH &&
+        order_count <= SLOTS && dut.u_express_order.out_valid == (order_count != 0) &&
+        int'(dut.u_express_order.write_pointer) == (order_read + order_count) % SLOTS;
+
+    // a class candidate for every slot ready two cycles, unless a turn claims it
+    proof_candidates_ok = !dut.starve_fresh || dut.ready_q[dut.starve_slot_q];
+    foreach (state[x]) begin
+      if (dut.ready_q[x] && ready_before[x] && !(dut.starve_claim && int'(dut.starve_slot_q) == x))
+        proof_candidates_ok &= dut.cand_valid_q[dut.class_q[x]];
+    end
+  end
+
+  a_proof_classes :
+  assert property (@(posedge clk) disable iff (!rst_n) proof_classes_ok)
+  else $error("age classes or live counts differ from the reference epochs");
+
+  a_proof_places :
+  assert property (@(posedge clk) disable iff (!rst_n) proof_places_ok)
+  else $error("a queued slot is held in two places, or a slot that is not queued in one");
+
+  a_proof_fifos :
+  assert property (@(posedge clk) disable iff (!rst_n) proof_fifos_ok)
+  else $error("express FIFO pointers disagree with the count");
+
+  a_proof_candidates :
+  assert property (@(posedge clk) disable iff (!rst_n) proof_candidates_ok)
+  else $error("a slot ready for two cycles has no candidate in its class");
 
   // DRIVER
 
@@ -1123,13 +1305,15 @@ module tb_sched;
   // Slots 0 to EPOCH_RAYS - 1 hold the oldest class and slot EPOCH_RAYS the
   // second-oldest. New rays cycle through the slots above.
 
+  int first_cycler = EPOCH_RAYS + 1;
+
   function automatic longint rays_taken();
     return current_epoch * EPOCH_RAYS + epoch_rays;
   endfunction
 
   function automatic int idle_cycler();
     int choices[$];
-    for (int s = EPOCH_RAYS + 1; s < SLOTS; s++) if (state[s] == IDLE) choices.push_back(s);
+    for (int s = first_cycler; s < SLOTS; s++) if (state[s] == IDLE) choices.push_back(s);
     if (choices.size() == 0) return -1;
     return choices[$urandom%choices.size()];
   endfunction
@@ -1143,7 +1327,7 @@ module tb_sched;
       @(negedge clk);
       idle_inputs();
       busy = rays_taken() < total;
-      for (int s = EPOCH_RAYS + 1; s < SLOTS; s++) begin
+      for (int s = first_cycler; s < SLOTS; s++) begin
         if (state[s] == QUEUED) busy = 1'b1;
         if (state[s] == FLIGHT && !free_valid) begin
           free_valid = 1'b1;
@@ -1186,6 +1370,7 @@ module tb_sched;
     longint turn_before = merge_turn_picks;
     longint free_before = merge_frees;
     $display("merge with an age pick, a turn, a free and a new ray");
+    first_cycler = EPOCH_RAYS + 1;
     for (int offset = 0; offset < PERIOD + 6; offset++) begin
       automatic longint merges_before;
       automatic int slot;
@@ -1222,6 +1407,101 @@ module tb_sched;
     check(merge_age_picks > age_before, "merge meets: no age pick of the merged class at a merge");
     check(merge_turn_picks > turn_before, "merge meets: no turn for the merged class at a merge");
     check(merge_frees - free_before == PERIOD + 6, "merge meets: a merged slot was not freed at its merge");
+  endtask
+
+  // MERGE PICKS
+  // Slot 0 holds the oldest class, slot 1 the second-oldest and slot 2 the
+  // current one when a new ray on a cycler slot turns the wheel. Each run lets
+  // some of the three come back the cycle after their pick, and the offset
+  // moves the merge across their picks and the starvation period, so that an
+  // age pick issued in the merge cycle takes the class the run aims at.
+
+  task automatic rays_return(input bit returning[3], input int count);
+    repeat (count) begin
+      automatic int slot = -1;
+      @(negedge clk);
+      idle_inputs();
+      for (int s = 0; s < 3; s++) begin
+        if (returning[s] && state[s] == FLIGHT && (slot < 0 || push_cycle[s] < push_cycle[slot]))
+          slot = s;
+      end
+      if (slot >= 0) drive_push(slot, 1'b0, 1'b0);
+    end
+  endtask
+
+  function automatic longint merge_picks_of(int run);
+    case (run)
+      0: return pick_oldest;
+      1: return pick_second_fresh;
+      2: return pick_current;
+      default: return pick_second_idle;
+    endcase
+  endfunction
+
+  task automatic phase_merge_picks();
+    // Runs: the oldest class while the second-oldest has a candidate too, the
+    // second-oldest while the oldest ray becomes ready in the cycle before the
+    // merge, the current class, and the second-oldest while the oldest ray
+    // stays in flight
+    bit returning[4][3] = '{'{1, 1, 1}, '{0, 1, 1}, '{0, 0, 1}, '{0, 1, 1}};
+    string aim[4] = '{"the oldest class", "the second-oldest class beside a fresh oldest ray",
+                      "the current class", "the second-oldest class beside an idle oldest class"};
+    $display("merge in the cycle of an age pick of each class");
+    first_cycler = 3;
+    for (int run = 0; run < 4; run++) begin
+      automatic longint picks_before = merge_picks_of(run);
+      for (int offset = 0; offset < PERIOD + 10; offset++) begin
+        automatic longint merges_before;
+        automatic int slot;
+        restart(1'b1);
+        push_one(0, 1'b1, 1'b0);
+        new_rays_until(EPOCH_RAYS);
+        push_one(1, 1'b1, 1'b0);
+        new_rays_until((CLASSES - 1) * EPOCH_RAYS);
+        push_one(2, 1'b1, 1'b0);
+        new_rays_until(CLASSES * EPOCH_RAYS);
+        check(epoch_of[0] == 0 && epoch_of[1] == 1 && epoch_of[2] == CLASSES - 1,
+              "merge picks: slots 0 to 2 not in the oldest, second-oldest and current classes");
+        while (state[0] != FLIGHT || state[1] != FLIGHT || state[2] != FLIGHT) cycles(1);
+        rays_return(returning[run], 2 * PERIOD + offset);
+
+        // An express push in the cycle before the merge holds the age pick
+        // back, so that both old rays have a candidate at the merge.
+        if (run == 0) begin
+          @(negedge clk);
+          idle_inputs();
+          while (state[0] != FLIGHT || state[1] != FLIGHT || state[2] != FLIGHT) cycles(1);
+          for (int s = 0; s < 3; s++) begin
+            @(negedge clk);
+            idle_inputs();
+            drive_push(s, 1'b0, s == 2);
+          end
+        end
+        if (run == 1) begin
+          @(negedge clk);
+          idle_inputs();
+          drive_push(0, 1'b0, 1'b0);
+        end
+
+        // the new ray turns the wheel onto the oldest class
+        @(negedge clk);
+        idle_inputs();
+        merges_before = merges;
+        slot = idle_cycler();
+        if (slot >= 0) drive_push(slot, 1'b1, 1'b0);
+        @(negedge clk);
+        idle_inputs();
+        check(merges == merges_before + 1, $sformatf("merge picks: run %0d offset %0d merged no class",
+                                                     run, offset));
+        rays_return(returning[run], 8);
+        drain("merge picks");
+      end
+      $display("merge picks: %0d age picks of %s at a merge", merge_picks_of(run) - picks_before,
+               aim[run]);
+      check(merge_picks_of(run) > picks_before, $sformatf(
+            "merge picks: no age pick of %s at a merge", aim[run]));
+    end
+    $display("merge picks: %0d age picks at a merge of other classes", pick_other);
   endtask
 
   // Reset in the middle of traffic, then pushes from the first cycle.
@@ -1267,6 +1547,7 @@ module tb_sched;
       phase_random(1'b0, RANDOM_CYCLES);
       phase_long_rays();
       phase_merge_meets();
+      phase_merge_picks();
     end else begin
       phase_unpushed();
       phase_random(1'b1, RANDOM_CYCLES);
@@ -1281,6 +1562,7 @@ module tb_sched;
       phase_random(1'b0, RANDOM_CYCLES);
       phase_long_rays();
       phase_merge_meets();
+      phase_merge_picks();
       phase_reset();
     end
     // The 4-slot build skips the directed phases that name slots up to 7, so
