@@ -39,8 +39,10 @@ Reductions
   three live slots, so the scheduler's cover task ``cover_slots4`` runs at
   4 slots with one ray an epoch. It reaches a merge at cycle 10, a merge
   while the pick takes the merged class at 11 and a merge with two
-  candidates at 14. An order task at 4 slots did not finish within 600 s, so
-  that state is reached at 4 slots but proved safe only at 2.
+  candidates at 14. The age class properties are also proved at 4 and
+  8 slots by k-induction (section Scheduler). The pick and the starvation
+  bound are proved at 2 slots only, because the order task at 4 slots did
+  not finish within 600 s.
 - The fetch harness runs the whole fetch unit (tags, data RAM, miss
   registers, waiter lists, replay, overflow list, S1 to S4 and the credits)
   with 4 slots, 2 sets of 2 ways and pipe FIFO depths of 2 (box), 3
@@ -180,6 +182,58 @@ configuration.
   that spills (``window_log`` checks this for one ray in TLAS mode), and
   neither event is expected to arise.
 
+Scheduler
+~~~~~~~~~
+
+The scheduler harness drives pushes, frees and the fetch unit's ready as
+traversal control and the fetch unit do, and keeps a shadow of each slot's
+state and of the age order. The unit runs with a starvation period of 4 and
+an express FIFO of 2. The ``order`` and ``progress`` tasks and their
+``_epoch1`` versions run at 2 slots on abc pdr. A merge with a candidate in
+each class cannot arise there, so the ``merge`` tasks check the properties
+that a merge can break at 4 slots (one and two rays an epoch) and at 8
+slots (one ray an epoch):
+
+- an age or starvation read takes a ready slot
+- each class candidate is a ready slot of its own class, and no two
+  candidate registers name one slot
+- the epoch, the age class of every live slot and the live count of every
+  class follow the shadow, and a new class holds only its first ray
+- an age pick never passes a ray of an older class that was ready in the
+  cycle before
+
+These tasks are proved by k-induction (smtbmc with bitwuzla, depth 3). Each
+asserts strengthening invariants beside its properties:
+
+- every queued slot is in at most one place (the ready set, an entry of the
+  express FIFO or the express order, the RAM read, the spare or the output
+  register), and every slot in one of them is queued
+- the two FIFOs keep their pointers in step with their counts
+- a slot holds an age class exactly while it holds a ray, and the count of
+  new rays in the epoch follows the shadow
+- the spare register is used only behind a full output register and never
+  beside a read in flight
+- a slot ready for two cycles has a candidate in its class unless a
+  starvation turn claims it
+
+The ``merge`` tasks leave out the request carried by a pick and the
+starvation bound, which would need more invariants.
+
+Bounded checks of the same properties from reset, without the invariants,
+were too slow to cover the merges and the picks after them. In hand runs at
+4 slots with one ray an epoch, smtbmc with bitwuzla spent 54 s on step 12
+and 78 s on step 13, and with express pushes left out it still needed about
+8 minutes for 20 steps. abc bmc3 needed 205 s for the first 11 steps.
+
+The properties of the ``merge`` tasks are also concurrent assertions of
+the scheduler (``no_issue_unready``, ``cand_in_class``, the pair checks of
+``gen_pairs``, ``live_matches_class`` and ``new_class_empty``), which run in
+the scheduler unit test, its four-state runs included. The age order is
+checked there against the testbench's reference, and the testbench asserts
+the strengthening invariants and the age classes against its own slot
+model (``a_proof_places``, ``a_proof_fifos``, ``a_proof_candidates`` and
+``a_proof_classes``).
+
 Results
 -------
 
@@ -264,6 +318,18 @@ Results
      - ``sched`` ``progress_epoch1``
      - 2 slots
      - abc pdr
+     - proved
+     - unbounded
+   * - Only ready slots are read, each class candidate is a ready slot of
+       its own class, no two candidate registers name one slot, the age
+       classes and live counts follow the shadow, and an age pick never
+       passes an older ray that was ready the cycle before, at sizes where
+       a merge meets a candidate in each of its two classes.
+     - ``sched`` ``merge_slots4``, ``merge_slots4_epoch2``,
+       ``merge_slots8``
+     - 4 slots (one and two rays an epoch) and 8 slots (one ray an
+       epoch), starvation period 4
+     - k-induction
      - proved
      - unbounded
    * - The CAM reports exactly the register that still holds a line in the
@@ -416,7 +482,7 @@ Results
      - no failure
      - 21 cycles
 
-``make formal`` runs 34 tasks. The ten stack proof tasks are bounded at
+``make formal`` runs 41 tasks. The ten stack proof tasks are bounded at
 the depths in the table, and every other task is an unbounded proof or a
 cover task. Its last full run passed all 27 tasks it had before the window
 tasks were added. The stack tasks were since run on their own with
@@ -534,6 +600,62 @@ a load of 4 to 6 on 8 cores. All 13 passed:
    * - ``mshr`` ``cover``
      - pass
      - 2 s
+
+The ``sched`` tasks were run on their own with SymbiYosys once the
+``merge`` tasks had been added, two side by side on a machine with a load
+of 9 to 12 on 8 cores. All 9 passed. A cover task stops once it has reached
+every cover point, so its time does not depend on its depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 12 12
+
+   * - Task
+     - Depth
+     - Result
+     - Time
+   * - ``order``
+     - unbounded
+     - pass
+     - 89 s
+   * - ``progress``
+     - unbounded
+     - pass
+     - 84 s
+   * - ``order_epoch1``
+     - unbounded
+     - pass
+     - 76 s
+   * - ``progress_epoch1``
+     - unbounded
+     - pass
+     - 45 s
+   * - ``merge_slots4``
+     - unbounded (induction over 3 cycles)
+     - pass
+     - 9 s
+   * - ``merge_slots4_epoch2``
+     - unbounded (induction over 3 cycles)
+     - pass
+     - 12 s
+   * - ``merge_slots8``
+     - unbounded (induction over 3 cycles)
+     - pass
+     - 37 s
+   * - ``cover``
+     - 40, last point reached at cycle 24
+     - pass
+     - 116 s
+   * - ``cover_slots4``
+     - 40, last point reached at cycle 14
+     - pass
+     - 97 s
+
+At 2 slots the ``cover`` task reaches an express push beside a pick at
+cycle 3, a free at 4, a pick after three others at 9, and a merge and a
+merge in the cycle of an age pick of the merged class at 24. Both cover
+tasks run on smtbmc with bitwuzla. With yices they took 428 s (``cover``)
+and 678 s (``cover_slots4``) on the same harness under a load of about 20.
 
 The ``lines`` tasks needed one more strengthening invariant for the motion
 bit. Without it, induction starts from a node lookup that carries the bit,
