@@ -350,6 +350,185 @@ static int read_class(const policy_t *p, int kind, int halves)
   return 0;
 }
 
+/* BIN BUFFER */
+
+typedef struct {
+  int mode, cell_exp, skip_limit, depth;
+  const xrt_rayset_t *rays;
+  int *key, *next;  /* per ray: its bin and the next ray of that bin */
+  int head[XRT_BINS], tail[XRT_BINS], count[XRT_BINS], skip[XRT_BINS];
+  int buffered, arrived;
+  int input_valid, input_ray;
+  int turn_active, turn_bin, current, choice, claimed_before;
+  long released, bypassed, turns, written;
+  long time;  /* the next cycle to run */
+  long wait_sum, wait_max;
+  long *accept_time;
+
+  /* free slots in the order they were freed, each usable from the cycle after */
+  int *free_slot;
+  long *free_time;
+  int free_head, free_tail;
+} bins_t;
+
+static int bin_choice(const bins_t *b)
+{
+  return xrt_bin_choice(b->count, b->skip, b->current, b->skip_limit);
+}
+
+static int bins_pending(const bins_t *b)
+{
+  return b->arrived < b->rays->count || b->input_valid || b->buffered;
+}
+
+static void bins_init(bins_t *b, const xrt_rayset_t *rays, int slots)
+{
+  b->rays = rays;
+  b->key = calloc(rays->count, sizeof *b->key);
+  b->next = calloc(rays->count, sizeof *b->next);
+  b->accept_time = calloc(rays->count, sizeof *b->accept_time);
+  for (int i = 0; i < rays->count; i++)
+    b->key[i] = xrt_bin_key(b->mode, b->cell_exp, rays->rays[i].origin, rays->rays[i].dir);
+  b->current = XRT_BINS - 1;
+  b->choice = -1;
+  b->free_slot = calloc(slots + 1, sizeof *b->free_slot);
+  b->free_time = calloc(slots + 1, sizeof *b->free_time);
+  for (int s = 0; s < slots; s++) {
+    b->free_slot[s] = s;
+    b->free_time[s] = -1;
+  }
+  b->free_tail = slots;
+}
+
+/* The ring has one entry more than there are slots, so it is never full. */
+static void bins_slot_freed(bins_t *b, int slot, long time, int slots)
+{
+  b->free_slot[b->free_tail] = slot;
+  b->free_time[b->free_tail] = time;
+  b->free_tail = (b->free_tail + 1) % (slots + 1);
+}
+
+static int bins_slot_usable(const bins_t *b, long cycle)
+{
+  return b->free_head != b->free_tail && b->free_time[b->free_head] < cycle;
+}
+
+#define BYPASS XRT_BINS  /* release of the input stage, past the bins */
+
+/* One cycle of the buffer. A release in cycle c takes a free slot, and the
+   ray's first lookup is ready in c + 1. Returns 1 after a release. */
+static int bins_cycle(bins_t *b, heap_t *ready, long *order, int *ray_of, int *position,
+                      long *hit_time, int slots)
+{
+  long cycle = b->time++;
+  int next_choice = bin_choice(b);
+  int claimed = b->buffered + b->input_valid;
+  int usable = bins_slot_usable(b, cycle);
+  int released = -1;
+
+  /* release: a turn in progress, a bypass or a new turn */
+  if (b->turn_active) {
+    if (usable)
+      released = b->turn_bin;
+  } else if (b->input_valid && !b->buffered && !b->claimed_before && usable) {
+    released = BYPASS;
+  } else if (!b->claimed_before && usable && b->choice >= 0) {
+    int bin = b->choice;
+    for (int other = 0; other < XRT_BINS; other++)
+      if (other == bin)
+        b->skip[other] = 0;
+      else if (b->count[other] && b->skip[other] < 15)
+        b->skip[other]++;
+    b->turn_active = 1;
+    b->turn_bin = bin;
+    b->current = bin;
+    b->turns++;
+    released = bin;
+  }
+
+  /* the input stage enters its bin unless it was released at once */
+  int ray = -1;
+  if (released == BYPASS) {
+    ray = b->input_ray;
+    b->bypassed++;
+    b->input_valid = 0;
+  }
+  if (b->input_valid) {
+    int r = b->input_ray, bin = b->key[r];
+    b->next[r] = -1;
+    if (b->count[bin])
+      b->next[b->tail[bin]] = r;
+    else
+      b->head[bin] = r;
+    b->tail[bin] = r;
+    b->count[bin]++;
+    b->buffered++;
+    b->written++;
+    b->input_valid = 0;
+  }
+  if (released >= 0 && released != BYPASS) {
+    ray = b->head[released];
+    b->head[released] = b->next[ray];
+    b->count[released]--;
+    b->buffered--;
+  }
+
+  /* a ray appended to the turn's bin in this cycle keeps the turn going */
+  if (ray >= 0) {
+    b->released++;
+    if (b->turn_active && (b->released % XRT_BIN_EPOCH == 0 || !b->count[b->turn_bin]))
+      b->turn_active = 0;
+    int slot = b->free_slot[b->free_head];
+    b->free_head = (b->free_head + 1) % (slots + 1);
+    ray_of[slot] = ray;
+    position[slot] = 0;
+    hit_time[slot] = -1;
+    heap_push(ready, (event_t){cycle + 1, (*order)++, slot});
+    long wait = cycle - b->accept_time[ray];
+    b->wait_sum += wait;
+    if (wait > b->wait_max)
+      b->wait_max = wait;
+  }
+  b->claimed_before = ray >= 0;
+  b->choice = next_choice;
+
+  /* acceptance, one ray a cycle while an entry is unclaimed */
+  if (b->arrived < b->rays->count && claimed < b->depth) {
+    b->input_ray = b->arrived++;
+    b->input_valid = 1;
+    b->accept_time[b->input_ray] = cycle;
+  }
+  return ray >= 0;
+}
+
+/* Runs the buffer through the cycles before limit, or with limit < 0 until a
+   ray is released, and returns 1 after a release. Cycles in which nothing
+   can change are skipped. */
+static int bins_advance(bins_t *b, long limit, heap_t *ready, long *order, int *ray_of,
+                        int *position, long *hit_time, int slots)
+{
+  while (bins_pending(b) && (limit < 0 || b->time < limit)) {
+    int can_accept = b->arrived < b->rays->count && b->buffered + b->input_valid < b->depth;
+    if (!b->input_valid && !b->claimed_before && !can_accept && !bins_slot_usable(b, b->time) &&
+        b->choice == bin_choice(b)) {
+      if (b->free_head == b->free_tail) {
+        if (limit < 0) {
+          fprintf(stderr, "bin buffer: rays wait and no slot will be freed\n");
+          exit(1);
+        }
+        b->time = limit;
+        break;
+      }
+      long wake = b->free_time[b->free_head] + 1;
+      b->time = (limit >= 0 && limit < wake) ? limit : wake;
+      continue;
+    }
+    if (bins_cycle(b, ready, order, ray_of, position, hit_time, slots))
+      return 1;
+  }
+  return 0;
+}
+
 /* MAIN */
 
 static void usage(void)
@@ -370,13 +549,36 @@ static void usage(void)
           "  --s1-fix              with --front-end, a miss in S1 goes ahead beside an urgent delivery\n"
           "  --strict-merge        a read is shared only by lookups of the same kind and bytes: a\n"
           "                        record half, a motion record or a node or triangle line\n"
-          "  --motion-install      motion records (always read as whole lines) are installed\n");
+          "  --motion-install      motion records (always read as whole lines) are installed\n"
+          "  --bin=off|cell|cell-octant\n"
+          "                        rays wait in a bin buffer and take free slots in the order of\n"
+          "                        the bin rule, under BIN_CTRL.MODE OFF, CELL or CELL_OCTANT\n"
+          "  --bin-cell-exp=N      BIN_CTRL.CELL_EXP, -128 to 127 (0)\n"
+          "  --bin-skip=N          BIN_SKIP, 0 to 15 (8)\n"
+          "  --bin-depth=N         bin buffer entries (256)\n");
+}
+
+static int parse_bin_mode(const char *text, int *out)
+{
+  if (!strcmp(text, "off"))
+    *out = XRT_BIN_OFF;
+  else if (!strcmp(text, "cell"))
+    *out = XRT_BIN_CELL;
+  else if (!strcmp(text, "cell-octant"))
+    *out = XRT_BIN_CELL_OCTANT;
+  else
+    return 1;
+  return 0;
 }
 
 int main(int argc, char **argv)
 {
   policy_t policy = {INSTALL_MRU, 0, INSTALL_MRU, 0, 0, 50, 0, 0, 0, 0, 0};
   const char *path = NULL;
+  bins_t bins = {0};
+  int binning = 0;
+  bins.skip_limit = 8;
+  bins.depth = 256;
   for (int i = 1; i < argc; i++) {
     const char *arg = argv[i];
     int bad = 0;
@@ -404,6 +606,15 @@ int main(int argc, char **argv)
       policy.motion_install = 1;
     else if (!strncmp(arg, "--loop=", 7))
       bad = (policy.loop = atoi(arg + 7)) < 1;
+    else if (!strncmp(arg, "--bin=", 6)) {
+      bad = parse_bin_mode(arg + 6, &bins.mode);
+      binning = 1;
+    } else if (!strncmp(arg, "--bin-cell-exp=", 15))
+      bad = (bins.cell_exp = atoi(arg + 15)) < -128 || bins.cell_exp > 127;
+    else if (!strncmp(arg, "--bin-skip=", 11))
+      bad = (bins.skip_limit = atoi(arg + 11)) < 0 || bins.skip_limit > 15;
+    else if (!strncmp(arg, "--bin-depth=", 12))
+      bad = (bins.depth = atoi(arg + 12)) < 1;
     else if (arg[0] != '-' && !path)
       path = arg;
     else
@@ -416,6 +627,10 @@ int main(int argc, char **argv)
   }
   if (!path) {
     usage();
+    return 2;
+  }
+  if (binning && policy.front_end) {
+    fprintf(stderr, "--bin is modelled without --front-end only\n");
     return 2;
   }
 
@@ -472,15 +687,29 @@ int main(int argc, char **argv)
   long register_waits = 0, last_done = 0, beats = 0;
   long kind_lookups[KINDS] = {0}, kind_hits[KINDS] = {0}, kind_merged[KINDS] = {0};
   long kind_reads[KINDS][CAUSES] = {{0}}, kind_beats[KINDS] = {0};
-  for (int s = 0; s < SLOTS && next_ray < rays.count; s++) {
+  if (binning)
+    bins_init(&bins, &rays, SLOTS);
+  for (int s = 0; s < SLOTS && next_ray < rays.count && !binning; s++) {
     ray_of[s] = next_ray++;
     position[s] = 0;
     hit_time[s] = -1;
     heap_push(&ready, (event_t){s, order++, s});
   }
 
-  while (ready.count || deliveries.count || s1_valid) {
-    int s;
+  while (ready.count || deliveries.count || s1_valid || (binning && bins_pending(&bins))) {
+    int s = -1;
+
+    /* The buffer runs up to the next event, and the loop starts again after
+       each release, so a slot is never freed in a cycle it has passed. */
+    if (binning) {
+      long limit = -1;
+      if (ready.count)
+        limit = ready.items[0].time > now ? ready.items[0].time : now;
+      if (bins_advance(&bins, limit, &ready, &order, ray_of, position, hit_time, SLOTS) ||
+          !ready.count)
+        continue;
+    }
+
     if (policy.front_end) {
       /* nothing to do before the next event */
       if (!s1_valid && !(deliveries.count && deliveries.items[0].time <= now)) {
@@ -559,7 +788,9 @@ int main(int argc, char **argv)
       trace_t *trace = &traces[ray_of[s]];
       if (position[s] == trace->count) {
         last_done = now;
-        if (next_ray < rays.count) {
+        if (binning) {
+          bins_slot_freed(&bins, s, now, SLOTS);
+        } else if (next_ray < rays.count) {
           ray_of[s] = next_ray++;
           position[s] = 0;
           heap_push(&ready, (event_t){now + 1, order++, s});
@@ -725,6 +956,29 @@ int main(int argc, char **argv)
          (double)wide_visits / rays.count, (double)reads / rays.count,
          (double)beats * BEAT_BYTES / rays.count);
   printf("simulated %.2f rays per 1,000 cycles\n", 1000.0 * rays.count / last_done);
+  static const char *mode_name[] = {"OFF", "CELL", "CELL_OCTANT", "OFF"};
+  if (binning)
+    printf("bin buffer of %d entries, MODE %s, CELL_EXP %d, BIN_SKIP %d: %ld turns (%.1f rays a "
+           "turn), %ld rays released at once, wait from acceptance to release %.1f cycles on "
+           "average, %ld at most\n",
+           bins.depth, mode_name[bins.mode], bins.cell_exp, bins.skip_limit, bins.turns,
+           bins.turns ? (double)bins.written / bins.turns : 0.0, bins.bypassed,
+           (double)bins.wait_sum / rays.count, bins.wait_max);
+
+  /* one line for the binning study */
+  const char *name = strrchr(path, '/') ? strrchr(path, '/') + 1 : path;
+  int name_length = strstr(name, ".cfg") ? (int)(strstr(name, ".cfg") - name) : (int)strlen(name);
+  char setting[48] = "no buffer", turn[32] = "";
+  if (binning) {
+    snprintf(setting, sizeof setting, "%-11s %4d %2d %3d", mode_name[bins.mode], bins.cell_exp,
+             bins.skip_limit, bins.depth);
+    snprintf(turn, sizeof turn, " | %4.1f rays a turn",
+             bins.turns ? (double)bins.written / bins.turns : 0.0);
+  }
+  printf("BIN %-14.*s %-23s | hit rate %5.2f%% | %5.2f lines %6.1f bytes a ray | "
+         "%5.2f rays per 1,000 cycles%s\n",
+         name_length, name, setting, 100.0 * hit_rate, (double)reads / rays.count,
+         (double)beats * BEAT_BYTES / rays.count, 1000.0 * rays.count / last_done, turn);
   if (wide_visits)
     printf("the 0.8 visits per cycle target is set on the FP32 benchmark, not checked here\n");
   else

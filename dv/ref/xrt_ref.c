@@ -1641,3 +1641,63 @@ int xrt_status_code(const char *name)
       return code;
   return -1;
 }
+
+/* RAY BINNING */
+
+/* Low two bits of floor(value x 2^-cell_exp) in two's complement, exact for
+   every finite value. The shift runs from -276 to 232, so only the bits that
+   are kept are formed. */
+static int cell_bits(float value, int cell_exp)
+{
+  uint32_t bits = xrt_bits(value);
+  int exponent = (int)((bits >> 23) & 0xFF);
+  uint32_t sig = (bits & 0x7FFFFFu) | (exponent ? 0x800000u : 0);
+  int shift = (exponent ? exponent : 1) - 150 - cell_exp;
+  uint32_t whole = 0, rest = 0;  /* a shift of 2 or more leaves both bits zero */
+  if (shift == 0 || shift == 1) {
+    whole = sig << shift;
+  } else if (shift < 0 && shift > -24) {
+    whole = sig >> -shift;
+    rest = sig & ((1u << -shift) - 1);
+  } else if (shift < 0) {
+    rest = sig;
+  }
+
+  /* floor of a negative value is -(whole + 1) when bits were cut off */
+  if (bits >> 31)
+    whole = 0u - (whole + (rest != 0));
+  return (int)(whole & 3);
+}
+
+int xrt_bin_key(int mode, int cell_exp, const float origin[3], const float dir[3])
+{
+  int cell[3], sign[3];
+  for (int a = 0; a < 3; a++) {
+    cell[a] = cell_bits(origin[a], cell_exp);
+    sign[a] = (int)(xrt_bits(dir[a]) >> 31);
+  }
+  if (mode == XRT_BIN_CELL)
+    return cell[2] << 4 | cell[1] << 2 | cell[0];
+  if (mode == XRT_BIN_CELL_OCTANT)
+    return sign[2] << 5 | sign[1] << 4 | sign[0] << 3 | (cell[2] & 1) << 2 | (cell[1] & 1) << 1 |
+           (cell[0] & 1);
+  return 0;
+}
+
+int xrt_bin_choice(const int count[XRT_BINS], const int skip[XRT_BINS], int current,
+                   int skip_limit)
+{
+  /* passed over often enough, first after the current bin, the current last */
+  for (int k = 1; k <= XRT_BINS; k++) {
+    int bin = (current + k) % XRT_BINS;
+    if (count[bin] && skip[bin] >= skip_limit)
+      return bin;
+  }
+
+  /* fullest, lower index on a tie */
+  int best = -1;
+  for (int bin = 0; bin < XRT_BINS; bin++)
+    if (count[bin] && (best < 0 || count[bin] > count[best]))
+      best = bin;
+  return best;
+}

@@ -375,6 +375,22 @@ int xrt_walk_ray(xrt_walk_t *w, const xrt_env_t *env, const xrt_ray_t *ray, uint
 const char *xrt_status_name(int code);
 int         xrt_status_code(const char *name);  /* -1 for an unknown name */
 
+/* RAY BINNING */
+
+enum { XRT_BIN_OFF = 0, XRT_BIN_CELL = 1, XRT_BIN_CELL_OCTANT = 2 };
+#define XRT_BINS 64
+#define XRT_BIN_EPOCH 32
+
+/* Bin of a ray with a finite origin under BIN_CTRL.MODE (0 to 3) and
+   BIN_CTRL.CELL_EXP (-128 to 127) */
+int xrt_bin_key(int mode, int cell_exp, const float origin[3], const float dir[3]);
+
+/* Bin of the next turn from the counts and skip counters of a cycle, the
+   bin of the last turn started (63 after reset) and BIN_SKIP, or -1 when
+   every bin is empty */
+int xrt_bin_choice(const int count[XRT_BINS], const int skip[XRT_BINS], int current,
+                   int skip_limit);
+
 #ifdef __cplusplus
 }
 #endif

@@ -1889,6 +1889,131 @@ static void test_oriented_events(void)
   CHECK(errors == 0, "walk events: %d self-check errors", errors);
 }
 
+/* BIN KEY */
+
+/* Cell bits by float64, exact because every FP32 value times 2^-cell_exp is a
+   normal double and floor and fmod are exact */
+static int cell_by_double(float value, int cell_exp)
+{
+  double cell = fmod(floor(ldexp((double)value, -cell_exp)), 4.0);
+  return (int)(cell < 0 ? cell + 4 : cell);
+}
+
+static int key_by_double(int mode, int cell_exp, const float o[3], const float d[3])
+{
+  int c[3], s[3];
+  for (int a = 0; a < 3; a++) {
+    c[a] = cell_by_double(o[a], cell_exp);
+    s[a] = signbit(d[a]) != 0;
+  }
+  if (mode == 1)
+    return c[2] * 16 + c[1] * 4 + c[0];
+  if (mode == 2)
+    return s[2] * 32 + s[1] * 16 + s[0] * 8 + (c[2] & 1) * 4 + (c[1] & 1) * 2 + (c[0] & 1);
+  return 0;
+}
+
+static int cell_of(float value, int cell_exp)
+{
+  float o[3] = {value, 0, 0}, d[3] = {1, 1, 1};
+  return xrt_bin_key(XRT_BIN_CELL, cell_exp, o, d) & 3;
+}
+
+static void test_bin_key(void)
+{
+  /* cell bits worked by hand */
+  static const struct {
+    uint32_t bits;
+    int cell_exp, cell;
+  } cells[] = {
+      {0x00000000u, 0, 0},    {0x80000000u, 0, 0},    /* +0, -0 */
+      {0x80000000u, -128, 0}, {0x80000000u, 127, 0},
+      {0x3F000000u, 0, 0},    {0xBF000000u, 0, 3},    /* 0.5, -0.5 */
+      {0x3F800000u, 0, 1},    {0xBF800000u, 0, 3},    /* 1, -1 */
+      {0x40400000u, 0, 3},    {0x40800000u, 0, 0},    /* 3, 4 */
+      {0x40B00000u, 0, 1},    {0xC0B00000u, 0, 2},    /* 5.5 to 1, -5.5 to -6 */
+      {0x40400000u, 1, 1},    {0xC0400000u, 1, 2},    /* 3 / 2 to 1, -3 / 2 to -2 */
+      {0x3E99999Au, -2, 1},   {0x3F400000u, -2, 3},   /* 0.3 x 4, 0.75 x 4 */
+      {0xBF400000u, -2, 1},                           /* -3 */
+      {0x3F400000u, 30, 0},   {0xBF400000u, 30, 3},   /* shift under -24 */
+      {0x00400000u, -128, 2}, {0x00600000u, -128, 3}, /* subnormals x 2^128 */
+      {0x80200000u, -128, 3}, {0x80000001u, -128, 3}, /* -1, -2^-21 */
+      {0x007FFFFFu, -128, 3}, {0x807FFFFFu, -128, 0}, /* just under 4, over -4 */
+      {0x00000001u, -128, 0}, {0x80000001u, 127, 3},
+      {0x4B7FFFFFu, 0, 3},    {0xCB7FFFFFu, 0, 1},    /* 2^24 - 1, shift 0 */
+      {0x4B800001u, 0, 2},    {0xCB800001u, 0, 2},    /* 2^24 + 2, shift 1 */
+      {0x4B800001u, -1, 0},                           /* shift 2 */
+      {0x7F400000u, 127, 1},  {0x7F400000u, 126, 3},  /* 1.5 x 2^127 */
+      {0xFF400000u, 126, 1},  {0x7F7FFFFFu, -128, 0}, /* largest finite */
+      {0xFF7FFFFFu, -128, 0}, {0x3F800000u, 127, 0},
+      {0xBF800000u, 127, 3},
+  };
+  for (size_t k = 0; k < sizeof cells / sizeof cells[0]; k++)
+    CHECK(cell_of(xrt_f32(cells[k].bits), cells[k].cell_exp) == cells[k].cell,
+          "bin cell of %08x at CELL_EXP %d: %d, %d expected", cells[k].bits, cells[k].cell_exp,
+          cell_of(xrt_f32(cells[k].bits), cells[k].cell_exp), cells[k].cell);
+
+  /* key layout */
+  float o[3] = {1, 2, 3}, d[3] = {-1, 0.0f, -0.0f};
+  CHECK(xrt_bin_key(XRT_BIN_CELL, 0, o, d) == 0x39, "CELL key of (1, 2, 3)");
+  CHECK(xrt_bin_key(XRT_BIN_CELL_OCTANT, 0, o, d) == 0x2D, "CELL_OCTANT key of (1, 2, 3)");
+  CHECK(xrt_bin_key(XRT_BIN_OFF, 0, o, d) == 0 && xrt_bin_key(3, 0, o, d) == 0, "OFF key");
+  float far[3] = {-0.5f, 0x1p-127f, -0x1p100f}, up[3] = {0, 0, 0};
+  CHECK(xrt_bin_key(XRT_BIN_CELL, 0, far, up) == 0x03, "CELL key of (-0.5, 2^-127, -2^100)");
+  CHECK(xrt_bin_key(XRT_BIN_CELL, -128, far, up) == 0x08, "CELL key at CELL_EXP -128");
+
+  /* turn choice */
+  int count[XRT_BINS] = {0}, skip[XRT_BINS] = {0};
+  CHECK(xrt_bin_choice(count, skip, 63, 8) == -1, "bin choice with every bin empty");
+  count[5] = 3;
+  count[9] = 7;
+  count[40] = 7;
+  CHECK(xrt_bin_choice(count, skip, 63, 8) == 9, "fullest bin, lower index on a tie");
+  CHECK(xrt_bin_choice(count, skip, 63, 0) == 5, "BIN_SKIP 0 from bin 63 starts at bin 0");
+  CHECK(xrt_bin_choice(count, skip, 5, 0) == 9, "BIN_SKIP 0 takes the next bin after the current");
+  CHECK(xrt_bin_choice(count, skip, 40, 0) == 5, "BIN_SKIP 0 wraps past bin 63");
+  skip[5] = 8;
+  skip[40] = 8;
+  CHECK(xrt_bin_choice(count, skip, 20, 8) == 40, "override after the current bin");
+  CHECK(xrt_bin_choice(count, skip, 50, 8) == 5, "override wraps");
+  CHECK(xrt_bin_choice(count, skip, 40, 8) == 5, "current bin comes last");
+  skip[5] = 7;
+  CHECK(xrt_bin_choice(count, skip, 40, 8) == 40, "current bin when it alone qualifies");
+  skip[40] = 15;
+  CHECK(xrt_bin_choice(count, skip, 63, 15) == 40, "saturated counter meets BIN_SKIP 15");
+  count[40] = 0;
+  CHECK(xrt_bin_choice(count, skip, 63, 15) == 9, "an empty bin never qualifies");
+
+  /* random finite origins against float64 */
+  uint64_t rng = 4711;
+  for (int i = 0; i < 1000000; i++) {
+    float origin[3], dir[3];
+    for (int a = 0; a < 3; a++) {
+      uint32_t bits;
+      do {
+        bits = xrt_rand(&rng);
+        int style = (int)(xrt_rand(&rng) % 4);
+        if (style == 0)
+          bits &= 0x807FFFFFu;  /* subnormal or zero */
+        else if (style == 1)
+          bits = (bits & 0x807FFFFFu) | ((100 + xrt_rand(&rng) % 60) << 23);
+      } while (((bits >> 23) & 0xFF) == 0xFF);
+      origin[a] = xrt_f32(bits);
+      dir[a] = xrt_f32(xrt_rand(&rng));
+    }
+    int cell_exp = (int)(xrt_rand(&rng) % 256) - 128;
+    if (i % 2)
+      cell_exp = (int)(xrt_rand(&rng) % 40) - 20;
+    int mode = (int)(xrt_rand(&rng) % 4);
+    int key = xrt_bin_key(mode, cell_exp, origin, dir);
+    CHECK(key == key_by_double(mode, cell_exp, origin, dir),
+          "bin key of (%a, %a, %a) mode %d CELL_EXP %d: %d, %d expected", origin[0], origin[1],
+          origin[2], mode, cell_exp, key, key_by_double(mode, cell_exp, origin, dir));
+    if (failures > 20)
+      break;
+  }
+}
+
 /* CASES */
 
 static uint64_t hash_bytes(uint64_t hash, const void *data, size_t size)
@@ -2120,6 +2245,8 @@ int main(int argc, char **argv)
   test_oriented_flag();
   test_oriented_events();
   printf("oriented nodes: %s\n", failures ? "FAILED" : "ok");
+  test_bin_key();
+  printf("bin key: %s\n", failures ? "FAILED" : "ok");
   for (int i = 1; i < argc; i++)
     run_case(argv[i]);
   printf("%s\n", failures ? "reference model self-test FAILED" : "reference model self-test passed");

@@ -2637,6 +2637,7 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
     memcpy(scene->bounds_lo, lo, sizeof lo);
     memcpy(scene->bounds_hi, hi, sizeof hi);
     scene->num_instances = num_inst;
+    scene->record_line = record_line;
     (void)tlas_first_node;
 
     /* nested instances: a BLAS child or a BLAS root that is an instance */
@@ -3025,6 +3026,240 @@ static void plane_ray(xrt_ray_t *ray, const xrt_scene_t *scene, uint64_t *rng, c
   ray->flags = 0;
 }
 
+/* BOUNCE RAYS */
+
+typedef struct {
+  float (*tris)[3][3];
+  int count, capacity;
+  double sum[3];
+} tri_list_t;
+
+static void collect_tris(const xrt_scene_t *scene, uint32_t ref, tri_list_t *list, int depth)
+{
+  uint64_t lines = scene->scene_bytes / 128;
+  int type = ref >> 30;
+  if (depth > 64)
+    return;
+  if (type == XRT_REF_NODE) {
+    uint32_t line = ref & XRT_NODE_LINE;
+    if (!line || line >= lines)
+      return;
+    const uint8_t *data = scene->image + (uint64_t)line * 128;
+    if (ref & XRT_NODE_WIDE) {
+      xrt_wide_t node;
+      xrt_wide_read(&node, data);
+      for (int i = 0; i < 8; i++)
+        if (node.valid & (1u << i))
+          collect_tris(scene, node.ref[i], list, depth + 1);
+    } else {
+      for (int s = 0; s < 4; s++)
+        if (!fp32_slot_empty(data, s)) {
+          uint32_t child;
+          memcpy(&child, &data[96 + 4 * s], 4);
+          collect_tris(scene, child, list, depth + 1);
+        }
+    }
+    return;
+  }
+  if (type != XRT_REF_TRI)
+    return;
+  int count = ((ref >> 28) & 3) + 1;
+  uint32_t first = ref & 0x0FFFFFFF;
+  for (int i = 0; i < count && first + i / 2 < lines; i++) {
+    const uint8_t *slot = scene->image + (uint64_t)(first + i / 2) * 128 + 64 * (i % 2);
+    float v[3][3];
+    int finite = 1;
+    for (int k = 0; k < 3; k++)
+      for (int a = 0; a < 3; a++) {
+        v[k][a] = rdf(&slot[12 * k + 4 * a]);
+        finite &= isfinite(v[k][a]) != 0;
+      }
+    if (!finite)
+      continue;
+    if (list->count == list->capacity) {
+      list->capacity = list->capacity ? 2 * list->capacity : 64;
+      list->tris = realloc(list->tris, list->capacity * sizeof *list->tris);
+    }
+    memcpy(list->tris[list->count++], v, sizeof v);
+    for (int k = 0; k < 3; k++)
+      for (int a = 0; a < 3; a++)
+        list->sum[a] += v[k][a];
+  }
+}
+
+typedef struct {
+  double corner[3][3];  /* world-space triangle */
+  double normal[3];     /* unit, away from the instance's centre */
+} patch_t;
+
+/* A triangle of a random instance in world space. Returns 0 when none is found. */
+static int draw_patch(const xrt_scene_t *scene, uint64_t *rng, tri_list_t *list, patch_t *patch)
+{
+  for (int tries = 0; tries < 1000; tries++) {
+    int inst = (int)(xrt_rand(rng) % (uint32_t)scene->num_instances);
+    const uint8_t *record =
+        scene->image + (uint64_t)(scene->record_line + inst / 2) * 128 + 64 * (inst % 2);
+    double m[12];
+    for (int k = 0; k < 12; k++)
+      m[k] = rdf(&record[4 * k]);
+    double det = det3(m);
+    if (!isfinite(det) || det == 0)
+      continue;
+    uint32_t root;
+    memcpy(&root, &record[48], 4);
+    list->count = 0;
+    memset(list->sum, 0, sizeof list->sum);
+    collect_tris(scene, root, list, 0);
+    if (!list->count)
+      continue;
+
+    const float(*tri)[3] = list->tris[xrt_rand(rng) % (uint32_t)list->count];
+    double object[3], centre[3], centroid[3] = {0, 0, 0};
+    for (int k = 0; k < 3; k++) {
+      for (int a = 0; a < 3; a++)
+        object[a] = tri[k][a];
+      world_point(m, object, det, patch->corner[k]);
+    }
+    for (int a = 0; a < 3; a++)
+      object[a] = list->sum[a] / (3.0 * list->count);
+    world_point(m, object, det, centre);
+
+    double e1[3], e2[3], length = 0, facing = 0;
+    for (int a = 0; a < 3; a++) {
+      e1[a] = patch->corner[1][a] - patch->corner[0][a];
+      e2[a] = patch->corner[2][a] - patch->corner[0][a];
+      for (int k = 0; k < 3; k++)
+        centroid[a] += patch->corner[k][a] / 3;
+    }
+    for (int a = 0; a < 3; a++) {
+      patch->normal[a] = e1[(a + 1) % 3] * e2[(a + 2) % 3] - e1[(a + 2) % 3] * e2[(a + 1) % 3];
+      length += patch->normal[a] * patch->normal[a];
+    }
+    length = sqrt(length);
+    if (!(length > 0) || !isfinite(length))
+      continue;
+    for (int a = 0; a < 3; a++) {
+      patch->normal[a] /= length;
+      facing += patch->normal[a] * (centroid[a] - centre[a]);
+    }
+    if (facing < 0)
+      for (int a = 0; a < 3; a++)
+        patch->normal[a] = -patch->normal[a];
+    return 1;
+  }
+  return 0;
+}
+
+static void triangle_point(uint64_t *rng, const double corner[3][3], double point[3])
+{
+  double u = xrt_unit(rng), v = xrt_unit(rng);
+  if (u + v > 1) {
+    u = 1 - u;
+    v = 1 - v;
+  }
+  for (int a = 0; a < 3; a++)
+    point[a] = corner[0][a] + u * (corner[1][a] - corner[0][a]) + v * (corner[2][a] - corner[0][a]);
+}
+
+/* Secondary rays in warps. The warps of a patch share a piece of one
+   triangle no wider than the patch size, and every warp goes to a random
+   place in the set, so the warps of a patch arrive apart. */
+static void bounce_rays(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t *cfg)
+{
+  uint64_t rng = (uint64_t)xrt_cfg_num(cfg, "seed", 1) * 0x94D049BB133111EBull + 4099;
+  int warp = (int)xrt_cfg_num(cfg, "bounce_warp", 32);
+  int per_patch = (int)xrt_cfg_num(cfg, "bounce_warps_per_patch", 4);
+  double patch_size = xrt_cfg_num(cfg, "bounce_patch_size", 0.25);
+  double offset = xrt_cfg_num(cfg, "bounce_offset", 1e-3);
+  if (warp < 1 || per_patch < 1 || !scene->num_instances) {
+    fprintf(stderr, "case file: bounce rays need instances, bounce_warp and bounce_warps_per_patch\n");
+    exit(2);
+  }
+  int warps = (set->count + warp - 1) / warp;
+  int *place = malloc(warps * sizeof *place);
+  for (int w = 0; w < warps; w++)
+    place[w] = w;
+  for (int w = warps - 1; w > 0; w--) {
+    int k = (int)(xrt_rand(&rng) % (uint32_t)(w + 1));
+    int t = place[w];
+    place[w] = place[k];
+    place[k] = t;
+  }
+
+  tri_list_t list = {0};
+  for (int first = 0; first < warps; first += per_patch) {
+    patch_t patch;
+    if (!draw_patch(scene, &rng, &list, &patch)) {
+      fprintf(stderr, "case file: no instance triangle for bounce rays\n");
+      exit(2);
+    }
+
+    /* the triangle shrunk about a random point to the patch size */
+    double centre[3], longest = 0;
+    triangle_point(&rng, patch.corner, centre);
+    for (int k = 0; k < 3; k++) {
+      double edge = 0;
+      for (int a = 0; a < 3; a++) {
+        double d = patch.corner[(k + 1) % 3][a] - patch.corner[k][a];
+        edge += d * d;
+      }
+      longest = fmax(longest, sqrt(edge));
+    }
+    double shrink = longest > patch_size ? patch_size / longest : 1;
+    double across[3], along[3];
+    normal_pair(patch.normal, across, along);
+
+    for (int w = first; w < first + per_patch && w < warps; w++)
+      for (int lane = 0; lane < warp; lane++) {
+        int i = place[w] * warp + lane;
+        if (i >= set->count)
+          break;
+        xrt_ray_t *ray = &set->rays[i];
+        double point[3];
+        triangle_point(&rng, patch.corner, point);
+        double r = sqrt(xrt_unit(&rng)), phi = 2 * M_PI * xrt_unit(&rng);
+        double up = sqrt(1 - r * r);
+        for (int a = 0; a < 3; a++) {
+          double p = centre[a] + shrink * (point[a] - centre[a]) + offset * patch.normal[a];
+          ray->origin[a] = (float)p;
+          ray->dir[a] = (float)(r * cos(phi) * across[a] + r * sin(phi) * along[a] +
+                                up * patch.normal[a]);
+        }
+      }
+  }
+  free(list.tris);
+  free(place);
+}
+
+/* ORIGIN CELLS */
+
+/* The key origin_cells = n moves every ray's origin into one of n cells of
+   2^origin_cell_exp on each axis, counted from the cell of the scene's lower
+   corner, and the ray keeps aiming at the point it aimed at. The cells are
+   drawn from their own stream. */
+static void cell_origins(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t *cfg)
+{
+  int cells = (int)xrt_cfg_num(cfg, "origin_cells", 0);
+  if (cells <= 0)
+    return;
+  double size = ldexp(1.0, (int)xrt_cfg_num(cfg, "origin_cell_exp", 0));
+  uint64_t rng = (uint64_t)xrt_cfg_num(cfg, "seed", 1) * 0x9E3779B97F4A7C15ull + 4242;
+  for (int i = 0; i < set->count; i++) {
+    xrt_ray_t *ray = &set->rays[i];
+    int finite = 1;
+    for (int a = 0; a < 3; a++)
+      finite &= isfinite(ray->origin[a]) && isfinite(ray->dir[a]);
+    if (!finite)
+      continue;
+    for (int a = 0; a < 3; a++) {
+      double target = (double)ray->origin[a] + ray->dir[a];
+      double cell = floor(scene->bounds_lo[a] / size) + xrt_rand(&rng) % (uint32_t)cells;
+      ray->origin[a] = (float)((cell + uniform(&rng, 0.05, 0.95)) * size);
+      ray->dir[a] = (float)(target - ray->origin[a]);
+    }
+  }
+}
+
 void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t *cfg)
 {
   /* times come from their own stream, so the other draws of every ray
@@ -3053,6 +3288,8 @@ void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t
     hi[a] = scene->bounds_hi[a];
     extent = fmaxf(extent, hi[a] - lo[a]);
   }
+  if (!strcmp(kind, "bounce"))
+    bounce_rays(set, scene, cfg);
 
   for (int i = 0; i < count; i++) {
     xrt_ray_t *ray = &set->rays[i];
@@ -3129,6 +3366,8 @@ void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t
       ray->flags = 0;
     } else if (!strcmp(kind, "rotated_planes") && scene->num_planes) {
       plane_ray(ray, scene, &rng, lo, hi);
+    } else if (!strcmp(kind, "bounce")) {
+      ray->tmin = 0.0f;
     } else {
       /* origin around the scene, aimed at a point inside it */
       double grow = !strcmp(kind, "bench") ? 0.0 : 0.3;
@@ -3173,6 +3412,7 @@ void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t
       }
     }
   }
+  cell_origins(set, scene, cfg);
 }
 
 /* BRUTE FORCE */

@@ -51,6 +51,7 @@ typedef struct {
 
   float bounds_lo[3], bounds_hi[3];
   int num_instances;
+  uint32_t record_line;  /* first line of the instance records, two a line */
   int num_blas;
   int num_triangles;
   uint64_t tlas_lines;
