@@ -48,13 +48,15 @@ run_case() {
     else
       timeout 900 $FOUR_STATE_SIM "$build" tb_top "$seed" -f rtl/xrt_top.f -f rtl/xrt_macros_sim.f \
         dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_waits.sv dv/tb/tb_cover.sv dv/tb/tb_top.sv \
-        dv/ref/xrt_ref.c dv/ref/xrt_scene.c dv/tb/xrt_tb_dpi.c -Idv/ref +case="$config" > "$log" 2>&1
+        dv/ref/xrt_ref.c dv/ref/xrt_scene.c dv/tb/xrt_tb_dpi.c dv/tb/xrt_tb_regs.c -Idv/ref -Isw \
+        +case="$config" > "$log" 2>&1
       code=$?
     fi
   else
-    # keep running past an assertion, so every check reports
+    # keep running past an assertion, so every check reports, and take the
+    # random start values of the flops from TB_SIM_SEED where it is set
     timeout 900 "$build/obj/Vtb_top" +case="$config" +verilator+rand+reset+2 \
-      +verilator+seed+"$seed" +verilator+error+limit+100000 \
+      +verilator+seed+"${TB_SIM_SEED:-$seed}" +verilator+error+limit+100000 \
       +verilator+coverage+file+"$build/cover_$name.dat" > "$log" 2>&1
     code=$?
   fi
@@ -115,14 +117,14 @@ has_case() {
   esac
   return 1
 }
-# target NAME VALUE LIMIT at-least|at-most|below TEXT
+# target NAME VALUE LIMIT at-least|at-most|below|above TEXT
 target() {
   if [ -z "$2" ]; then
     echo "TARGET $1 not measured ($5)"
     unexpected=$((unexpected + 1))
     return
   fi
-  if awk -v v="$2" -v l="$3" -v k="$4" 'BEGIN { exit !((k == "at-least") ? v >= l : (k == "below") ? v < l : v <= l) }'; then
+  if awk -v v="$2" -v l="$3" -v k="$4" 'BEGIN { exit !((k == "at-least") ? v >= l : (k == "below") ? v < l : (k == "above") ? v > l : v <= l) }'; then
     echo "TARGET $1 $2, $(echo $4 | tr - " ") $3: met ($5)"
   elif [ -n "$(known_reason "target:$1")" ]; then
     echo "TARGET $1 $2, $(echo $4 | tr - " ") $3: missed, known issue ($5)"
@@ -181,6 +183,20 @@ if has_case bench_thin && has_case bench_thin_aabb; then
   target thin_node_visits_per_ray "$oriented" "$aligned" below \
     "node visits a ray of bench_thin against bench_thin_aabb"
 fi
+# Binning must make the bounce rays read fewer lines and carry more rays than
+# the same rays with binning off, both from this run.
+if has_case bench_bounce && has_case bench_bounce_off; then
+  plain=$(figure bench_bounce_off good_rays_per_kcycle)
+  binned=$(figure bench_bounce good_rays_per_kcycle)
+  [ -n "$plain" ] || binned=""
+  target bounce_rays_per_kcycle "$binned" "$plain" above \
+    "rays per 1,000 cycles of bench_bounce against bench_bounce_off, hit rate $(figure bench_bounce hit_rate) against $(figure bench_bounce_off hit_rate), bytes read a ray $(figure bench_bounce bytes_per_ray) against $(figure bench_bounce_off bytes_per_ray)"
+  plain=$(figure bench_bounce_off lines_per_ray)
+  binned=$(figure bench_bounce lines_per_ray)
+  [ -n "$plain" ] || binned=""
+  target bounce_lines_per_ray "$binned" "$plain" below \
+    "lines read a ray of bench_bounce against bench_bounce_off"
+fi
 if has_case latency; then
   target instance_latency "$(figure latency instance_latency_max)" 40 at-most \
     "instance record to first BLAS lookup, case latency"
@@ -209,6 +225,17 @@ if has_case bench && has_case bench_motion; then
     unexpected=$((unexpected + 1))
   else
     echo "MEASURE bench_motion $motion rays per 1,000 cycles against $static of bench, bytes read a ray $(figure bench_motion bytes_per_ray) against $(figure bench bytes_per_ray) (no target)"
+  fi
+fi
+
+if has_case bench && has_case bench_off; then
+  binned=$(figure bench good_rays_per_kcycle)
+  plain=$(figure bench_off good_rays_per_kcycle)
+  if [ -z "$binned" ] || [ -z "$plain" ]; then
+    echo "MEASURE bench_off not measured"
+    unexpected=$((unexpected + 1))
+  else
+    echo "MEASURE bench_off $(figure bench_off visits_per_cycle) node visits a cycle against $(figure bench visits_per_cycle) of bench, rays per 1,000 cycles $plain against $binned, lines read a ray $(figure bench_off lines_per_ray) against $(figure bench lines_per_ray), bytes read a ray $(figure bench_off bytes_per_ray) against $(figure bench bytes_per_ray), hit rate $(figure bench_off hit_rate) against $(figure bench hit_rate) (binning off, no target)"
   fi
 fi
 

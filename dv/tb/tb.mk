@@ -20,9 +20,13 @@ TB_CASES ?= blas_opaque blas_random zero_dir_planes ancestor_loop bad_rays windo
             motion_fp32_tlas motion_line_share motion_resume_evicted motion_axi_error motion_reset_traffic \
             bad_time_mix motion_latency \
             orient_mixed orient_rotations orient_thin orient_motion orient_bad_nodes orient_reset_traffic \
-            orient_resume_evicted orient_planes
-TB_TARGET_CASES ?= bench bench_malformed bench_wide bench_motion bench_thin bench_thin_aabb
-TB_BENCH ?= bench_blas bench bench_malformed bench_wide bench_motion bench_thin bench_thin_aabb
+            orient_resume_evicted orient_planes \
+            bin_off_random bin_octant_random bin_backpressure bin_reset_traffic bin_writes bin_one_cell \
+            bin_every_cell bin_malformed window_after_accept
+TB_TARGET_CASES ?= bench bench_malformed bench_wide bench_motion bench_thin bench_thin_aabb bench_off \
+                   bench_bounce bench_bounce_off
+TB_BENCH ?= bench_blas bench bench_malformed bench_wide bench_motion bench_thin bench_thin_aabb bench_off \
+            bench_bounce bench_bounce_off
 # scenes for the model self-check alone
 TB_MODEL_CASES ?= model_motion_mixed model_motion_turn model_motion_mirror model_motion_share model_motion_wide \
                   model_motion_bad_m1
@@ -46,13 +50,16 @@ TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(or $(JOBS),8) -
 
 .PHONY: test-top test-top-four-state bench ref-test tb-build tb-force
 
-$(TB_BUILD)/libxrtdpi.a: $(TB_REF_SRC) dv/ref/xrt_ref.h dv/ref/xrt_scene.h dv/tb/xrt_tb_dpi.c
+$(TB_BUILD)/libxrtdpi.a: $(TB_REF_SRC) dv/ref/xrt_ref.h dv/ref/xrt_scene.h dv/tb/xrt_tb_dpi.c \
+                        dv/tb/xrt_tb_regs.c sw/xrt_regs.h
 	mkdir -p $(TB_BUILD)
 	$(TB_CC) $(TB_CFLAGS) -c dv/ref/xrt_ref.c -o $(TB_BUILD)/xrt_ref.o
 	$(TB_CC) $(TB_CFLAGS) -c dv/ref/xrt_scene.c -o $(TB_BUILD)/xrt_scene.o
 	$(TB_CC) $(TB_CFLAGS) -Idv/ref -I$(TB_VERILATOR_ROOT)/include/vltstd \
 	  -c dv/tb/xrt_tb_dpi.c -o $(TB_BUILD)/xrt_tb_dpi.o
-	ar rcs $@ $(TB_BUILD)/xrt_ref.o $(TB_BUILD)/xrt_scene.o $(TB_BUILD)/xrt_tb_dpi.o
+	$(TB_CC) $(TB_CFLAGS) -Isw -c dv/tb/xrt_tb_regs.c -o $(TB_BUILD)/xrt_tb_regs.o
+	ar rcs $@ $(TB_BUILD)/xrt_ref.o $(TB_BUILD)/xrt_scene.o $(TB_BUILD)/xrt_tb_dpi.o \
+	  $(TB_BUILD)/xrt_tb_regs.o
 
 # The binary is removed first because Verilator skips an identical run and
 # its own makefile does not see the DPI library, so a model change would
@@ -77,11 +84,11 @@ ref-test: $(TB_BUILD)/xrt_ref_test
 
 # CASE RUNS
 # The cases run side by side, longest first, and are reported in list order.
-TB_LONG_CASES := deep_stack bench bench_wide stack_fill_error bench_malformed wide_deep_tlas blas_opaque \
-                 spill_write_late spill_write_error resume_evicted wide_resume_evicted loop_push1_limit4096 \
-                 loop_push3_limit4096 wide_loop_push7_limit4096 wide_deep_stack window_spill_tlas \
-                 bench_motion motion_latency motion_resume_evicted bench_thin bench_thin_aabb orient_rotations \
-                 orient_resume_evicted
+TB_LONG_CASES := deep_stack bench_thin_aabb wide_deep_stack bench_motion bench bench_off bench_malformed bench_thin \
+                 bench_wide loop_push1_limit4096 loop_push3_limit4096 motion_latency wide_loop_push7_limit4096 \
+                 bench_bounce wide_deep_tlas spill_write_late window_spill_tlas spill_write_error window_after_accept \
+                 orient_rotations stack_fill_error bench_bounce_off bin_writes orient_resume_evicted resume_evicted \
+                 motion_resume_evicted bin_backpressure blas_opaque wide_resume_evicted
 TB_RUN_ORDER = $(filter $(TB_CASES) $(TB_TARGET_CASES),$(TB_LONG_CASES)) \
                $(filter-out $(TB_LONG_CASES),$(TB_CASES) $(TB_TARGET_CASES))
 TB_STATUS = $(addprefix $(TB_BUILD)/,$(addsuffix .status,$(TB_RUN_ORDER)))
@@ -91,8 +98,12 @@ $(TB_BUILD)/%.status: $(TB_BUILD)/obj/Vtb_top tb-force
 
 tb-force:
 
-test-top: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_ref_test
+# The model's self-test needs no simulator, so it runs beside the build
+.PHONY: test-top-ref
+test-top-ref: $(TB_BUILD)/xrt_ref_test
 	$(TB_BUILD)/xrt_ref_test $(addprefix $(TB_CASES_DIR)/,$(addsuffix .cfg,$(TB_CASES) $(TB_MODEL_CASES)))
+
+test-top: $(TB_BUILD)/obj/Vtb_top test-top-ref
 	@rm -f $(TB_STATUS)
 	@$(MAKE) --no-print-directory $(PARALLEL) $(TB_STATUS)
 	TB_COVER_CHECK=1 sh dv/tb/run_top.sh --report $(TB_BUILD) $(TB_KNOWN) $(TB_CASES) $(TB_TARGET_CASES)
@@ -105,6 +116,21 @@ bench: $(TB_BUILD)/obj/Vtb_top $(TB_BUILD)/xrt_cache_sim
 	grep '^READS' $(TB_BUILD)/bench.log
 	grep '^READS' $(TB_BUILD)/bench_wide.log
 	grep '^READS' $(TB_BUILD)/bench_motion.log
+
+# BINNING STUDY
+# Rows of the binning study in the cache model, under the read policy of bench
+TB_BIN_POLICY := --inst=none --inst-half --mshr=128 --loop=100
+TB_BIN_CELL_EXPS ?= -2 -1 0 1 2 3 4 5
+TB_BIN_ROWS := "" $(foreach depth,256 512,"--bin=off --bin-depth=$(depth)" \
+                 $(foreach mode,cell cell-octant,$(foreach exp,$(TB_BIN_CELL_EXPS),$(foreach skip,0 8 15, \
+                 "--bin=$(mode) --bin-cell-exp=$(exp) --bin-skip=$(skip) --bin-depth=$(depth)"))))
+
+.PHONY: bin-study
+bin-study: $(TB_BUILD)/xrt_cache_sim
+	@set -e; for case in bench bench_bounce; do for row in $(TB_BIN_ROWS); do \
+	  $(TB_BUILD)/xrt_cache_sim $(TB_BIN_POLICY) $$row $(TB_CASES_DIR)/$$case.cfg > $(TB_BUILD)/bin_study.log; \
+	  grep '^BIN' $(TB_BUILD)/bin_study.log; \
+	done; done
 
 test-top-four-state: $(TB_BUILD)/xrt_ref_test
 	mkdir -p $(TB_BUILD)/four_state

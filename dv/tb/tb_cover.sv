@@ -246,6 +246,38 @@ module tb_cover
     }
   endgroup
 
+  // BIN BUFFER
+
+  typedef enum int {
+    BIN_FULL           = 0,
+    BIN_CTRL_WRITE     = 1,
+    BIN_SKIP_WRITE     = 2,
+    BIN_MODE_OFF       = 3,
+    BIN_MODE_CELL      = 4,
+    BIN_MODE_OCTANT    = 5,
+    BIN_MODE_RESERVED  = 6,
+    BIN_SKIP_ZERO      = 7,
+    BIN_SKIP_MAX       = 8,
+    BIN_WINDOW_REFUSED = 9,
+    BIN_RESET_ENTRIES  = 10
+  } bin_event_e;
+
+  covergroup cg_bin with function sample (int event_index);
+    cp_event: coverpoint event_index {
+      bins buffer_full = {BIN_FULL};
+      bins ctrl_write = {BIN_CTRL_WRITE};
+      bins skip_write = {BIN_SKIP_WRITE};
+      bins mode_off = {BIN_MODE_OFF};
+      bins mode_cell = {BIN_MODE_CELL};
+      bins mode_cell_octant = {BIN_MODE_OCTANT};
+      bins mode_reserved = {BIN_MODE_RESERVED};
+      bins skip_zero = {BIN_SKIP_ZERO};
+      bins skip_max = {BIN_SKIP_MAX};
+      bins window_refused = {BIN_WINDOW_REFUSED};
+      bins reset_with_entries = {BIN_RESET_ENTRIES};
+    }
+  endgroup
+
   cg_model model_cov = new();
   cg_wide wide_cov = new();
   cg_motion motion_cov = new();
@@ -253,6 +285,7 @@ module tb_cover
   cg_log log_cov = new();
   cg_resume resume_cov = new();
   cg_read_error read_error_cov = new();
+  cg_bin bin_cov = new();
 
   function automatic void sample_events(longint unsigned bits);
     for (int k = 0; k < EVENTS; k++)
@@ -278,6 +311,31 @@ module tb_cover
 
   function automatic void sample_read_error(bit fill, int beat);
     read_error_cov.sample(fill ? 4 : beat);
+  endfunction
+
+  // STATUS read 256 entries while ray_ready was low
+  function automatic void sample_bin_full();
+    bin_cov.sample(BIN_FULL);
+  endfunction
+
+  // BIN_CTRL (skip = 0) or BIN_SKIP written while rays were in flight
+  function automatic void sample_bin_write(bit skip, int value);
+    if (skip) begin
+      bin_cov.sample(BIN_SKIP_WRITE);
+      if (value == 0) bin_cov.sample(BIN_SKIP_ZERO);
+      if (value == 15) bin_cov.sample(BIN_SKIP_MAX);
+    end else begin
+      bin_cov.sample(BIN_CTRL_WRITE);
+      bin_cov.sample(BIN_MODE_OFF + (value & 3));
+    end
+  endfunction
+
+  function automatic void sample_window_refused();
+    bin_cov.sample(BIN_WINDOW_REFUSED);
+  endfunction
+
+  function automatic void sample_bin_reset();
+    bin_cov.sample(BIN_RESET_ENTRIES);
   endfunction
 
   // PORT EVENTS

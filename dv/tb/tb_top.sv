@@ -59,6 +59,16 @@ module tb_top;
   import "DPI-C" function longint tb_visit_slack(int kind);
   import "DPI-C" function longint tb_reread_slack();
   import "DPI-C" function longint tb_motion_rays(int kind);
+  import "DPI-C" function int unsigned tb_random(int stream);
+  import "DPI-C" function int tb_bin_ctrl_value(string prefix, int current);
+  import "DPI-C" function int tb_bin_skip_value(string prefix);
+  import "DPI-C" function int tb_bin_write_when(int k, output longint when);
+  import "DPI-C" function void tb_bin_ctrl_set(int value);
+  import "DPI-C" function int tb_bins_used();
+  import "DPI-C" function void tb_bin_report();
+  import "DPI-C" function int unsigned tb_version();
+  import "DPI-C" function int unsigned tb_bin_ctrl_reset();
+  import "DPI-C" function int unsigned tb_bin_skip_reset();
 
   // REGISTER MAP
 
@@ -79,6 +89,8 @@ module tb_top;
   localparam logic [11:0] R_LOG_HEAD0 = 12'h084;
   localparam logic [11:0] R_LOG_HEAD1 = 12'h088;
   localparam logic [11:0] R_ERR_COUNT_TIME = 12'h090;
+  localparam logic [11:0] R_BIN_CTRL = 12'h0A0;
+  localparam logic [11:0] R_BIN_SKIP = 12'h0A4;
   localparam logic [11:0] R_PERF_CYCLES = 12'h0C0;
   localparam logic [11:0] R_PERF_ACCEPTED = 12'h0C4;
   localparam logic [11:0] R_PERF_RETIRED = 12'h0C8;
@@ -87,8 +99,19 @@ module tb_top;
   localparam logic [11:0] R_PERF_XFORM = 12'h0D4;
   localparam logic [11:0] R_PERF_HITS = 12'h0D8;
   localparam logic [11:0] R_PERF_MISSES = 12'h0DC;
+  localparam logic [11:0] R_PERF_BIN_RAYS = 12'h0E0;
+  localparam logic [11:0] R_PERF_BIN_TURNS = 12'h0E4;
+
+  localparam int BIN_DEPTH = 256;
+  localparam logic [31:0] BIN_CTRL_FIELDS = 32'h0000_FF03;
+  localparam logic [31:0] STATUS_FIELDS = 32'h01FF_3FF1;
 
   localparam int LATENCY = 400;
+
+  // random streams of the testbench
+  localparam int SHADER_STREAM = 0;
+  localparam int MEMORY_STREAM = 1;
+  localparam int CONTROL_STREAM = 2;
 
   // ERRORS
 
@@ -108,6 +131,9 @@ module tb_top;
     int num_rays;
     int next_ray;
     bit released;  // regular rays may go
+    longint released_at;
+    bit hold;  // regular rays wait for send_one
+    bit send_one;
     bit valid;
     int index;
     real gap;
@@ -115,6 +141,8 @@ module tb_top;
     int delay_min;
     int delay_max;
     real dup_chance;
+    int stall_length;  // resp_ready low for this long after every stall_gap cycles
+    int stall_gap;
     int special_pending;
     bit trace;
     int resume_wait;  // 1 spill write, 2 fill read, 3 fill read answered
@@ -147,6 +175,8 @@ module tb_top;
       delay_min = int'(tb_cfg("resume_delay_min", 0));
       delay_max = int'(tb_cfg("resume_delay", 8));
       dup_chance = tb_cfg("dup_resume", 0.0);
+      stall_length = int'(tb_cfg("resp_stall", 0));
+      stall_gap = int'(tb_cfg("resp_stall_gap", 2000));
       resume_wait = int'(tb_cfg("resume_wait", 0));
       hold_max = longint'(tb_cfg("hold_max", 5000));
       special_pending = -1;
@@ -155,7 +185,7 @@ module tb_top;
     endfunction
 
     function automatic bit draw(real chance);
-      return real'($urandom % 1000000) < chance * 1000000.0;
+      return real'(tb_random(SHADER_STREAM) % 1000000) < chance * 1000000.0;
     endfunction
 
     function automatic void reset();
@@ -163,6 +193,7 @@ module tb_top;
       resume_valid = 0;
       valid = 0;
       released = 0;
+      send_one = 0;
       special_pending = -1;
     endfunction
 
@@ -170,7 +201,8 @@ module tb_top;
       resume_entry_t entry;
       int span;
       span = delay_max > delay_min ? delay_max - delay_min : 0;
-      entry.due = cycle + delay_min + (span > 0 ? ($urandom % span) : 0);
+      entry.due = cycle + delay_min;
+      if (span > 0) entry.due += longint'(tb_random(SHADER_STREAM) % span);
       entry.handle = handle;
       entry.cmd = cmd;
       entry.t = t;
@@ -179,7 +211,7 @@ module tb_top;
       entry.received = cycle;
       insert(entry);
       if (draw(dup_chance)) begin
-        entry.due += 1 + ($urandom % 8);
+        entry.due += 1 + longint'(tb_random(SHADER_STREAM) % 8);
         entry.dup = 1;
         insert(entry);
       end
@@ -206,9 +238,16 @@ module tb_top;
         if (special_pending >= 0) begin
           valid = 1;
           index = special_pending;
-        end else if (released && next_ray < num_rays && !draw(gap)) begin
-          valid = 1;
-          index = next_ray;
+        end else if (released && next_ray < num_rays && (!hold || send_one)) begin
+          // A call inside the condition above can be evaluated even where the
+          // condition is decided without it, which moves every later draw.
+          bit gap_cycle;
+          gap_cycle = draw(gap);
+          if (!gap_cycle) begin
+            valid = 1;
+            index = next_ray;
+            send_one = 0;
+          end
         end
       end
     endfunction
@@ -270,6 +309,9 @@ module tb_top;
         end
       end
       resp_ready = draw(ready_chance);
+      if (stall_length > 0 && released &&
+          (cycle - released_at) % longint'(stall_length + stall_gap) >= longint'(stall_gap))
+        resp_ready = 0;
     endfunction
   endclass
 
@@ -342,7 +384,7 @@ module tb_top;
     endfunction
 
     function automatic bit draw(real chance);
-      return real'($urandom % 1000000) < chance * 1000000.0;
+      return real'(tb_random(MEMORY_STREAM) % 1000000) < chance * 1000000.0;
     endfunction
 
     function automatic void reset();
@@ -362,6 +404,11 @@ module tb_top;
       spill_writes = 0;
       ar_seen = -1;
       aw_seen = -1;
+    endfunction
+
+    function automatic bit quiet();
+      return reads.size() == 0 && aw_queue.size() == 0 && w_queue.size() == 0 &&
+          b_queue.size() == 0 && !b_valid && !r_valid;
     endfunction
 
     function automatic int slot_of(longint addr);
@@ -438,7 +485,7 @@ module tb_top;
         burst.error_beat = -1;
         if (req.ar.id != AXI_ID_FILL) begin
           if (req.ar.id < 128) node_busy[req.ar.id[6:0]] = 1;
-          if (tb_line_error(burst.addr) != 0) burst.error_beat = int'($urandom % burst.beats);
+          if (tb_line_error(burst.addr) != 0) burst.error_beat = int'(tb_random(MEMORY_STREAM) % burst.beats);
           node_reads++;
           tb_node_read(burst.addr);
         end else begin
@@ -500,8 +547,8 @@ module tb_top;
         else if (tb_mem_write(longint'(aw.ax.addr), w.data, w.strb) != 0)
           fail($sformatf("spill write at %h refused by the memory", aw.ax.addr));
         spill_writes++;
-        entry.due = cycle + 20 + longint'($urandom % 200);
-        if (draw(b_late)) entry.due += 800 + longint'($urandom % 2000);
+        entry.due = cycle + 20 + longint'(tb_random(MEMORY_STREAM) % 200);
+        if (draw(b_late)) entry.due += 800 + longint'(tb_random(MEMORY_STREAM) % 2000);
         if (b_queue.size() > 0 && b_queue[$].due > entry.due) entry.due = b_queue[$].due;
         entry.id = aw.ax.id;
         entry.addr = longint'(aw.ax.addr);
@@ -550,7 +597,7 @@ module tb_top;
         if (reads[i].due <= cycle) eligible.push_back(i);
       end
       if (eligible.size() == 0) return;
-      r_burst = eligible[$urandom % eligible.size()];
+      r_burst = eligible[tb_random(MEMORY_STREAM) % eligible.size()];
       if (reads[r_burst].id == AXI_ID_FILL)
         note_release(int'(fill_hold), reads[r_burst].addr, reads[r_burst].issued);
       status = tb_mem_read(reads[r_burst].addr + 32 * reads[r_burst].sent, data);
@@ -578,7 +625,10 @@ module tb_top;
     OP_LOG_HEAD1,
     OP_FINAL,
     OP_PAUSE,
-    OP_RESUME_INTAKE
+    OP_RESUME_INTAKE,
+    OP_STATUS,
+    OP_BIN_WRITE,
+    OP_TRIAL_REFUSED
   } op_kind_e;
 
   typedef struct {
@@ -647,7 +697,8 @@ module tb_top;
         req.penable = 0;
         req.paddr = current.addr;
         req.pwrite = (current.kind == OP_WRITE || current.kind == OP_WRITE_ERR ||
-                      current.kind == OP_PAUSE || current.kind == OP_RESUME_INTAKE);
+                      current.kind == OP_PAUSE || current.kind == OP_RESUME_INTAKE ||
+                      current.kind == OP_BIN_WRITE || current.kind == OP_TRIAL_REFUSED);
         req.pwdata = current.data;
         req.pstrb = req.pwrite ? current.strb : 4'h0;
         req.pprot = 3'b000;
@@ -808,6 +859,30 @@ module tb_top;
   bit pause_done;
   bit first_cycle_check;
 
+  // bin buffer
+  logic [31:0] bin_ctrl_now;
+  int bin_write_next;
+  int bin_write_kind;
+  longint bin_write_when;
+  longint bin_writes_in_flight;
+  longint status_poll;
+  longint status_next;
+  int bin_entries_max;
+  longint bin_full_seen;
+  longint status_reads;
+  bit ready_now, ready_before;  // ray_ready in this cycle and the one before
+  int reset_bin_entries;
+  bit bin_reset_due;
+  longint final_wait_start = -1;
+  longint memory_quiet_since = -1;
+
+  // window writes next to an acceptance
+  bit window_trials;
+  int trial_state;
+  int trial_count;
+  longint trial_at;
+  longint trials_refused;
+
   function automatic ray_req_t make_ray(int index);
     ray_req_t r;
     for (int a = 0; a < 3; a++) begin
@@ -832,7 +907,7 @@ module tb_top;
     limit = tb_window_limit();
     spill = tb_spill_base();
     apb.push(OP_WAIT_IDLE, R_STATUS);
-    apb.push(OP_READ_CHECK, R_VERSION, 32'h0001_0003);
+    apb.push(OP_READ_CHECK, R_VERSION, tb_version());
     apb.push(OP_READ_ERR, 12'h100);
     apb.push(OP_READ_CHECK, R_CTRL, 32'h1);
     apb.push(OP_READ_CHECK, R_WIN_BASE_LO, 32'h0);
@@ -852,9 +927,135 @@ module tb_top;
     apb.push(OP_WRITE, R_VISIT_LIMIT, 32'(tb_visit_limit()));
     apb.push(OP_READ_CHECK, R_VISIT_LIMIT, 32'(tb_visit_limit()));
     apb.push(OP_WRITE, R_IRQ_ENABLE, 32'h1);
+    program_bins();
     apb.push(OP_WRITE, R_CTRL, 32'h3);
     apb.push(OP_WRITE, R_PERF_CYCLES, 32'h0);
     apb.push(OP_FINAL, 12'h0, 32'd1);  // marks the end of the setup
+  endfunction
+
+  function automatic void program_bins();
+    int value;
+    logic [31:0] reset_ctrl;
+    reset_ctrl = tb_bin_ctrl_reset();
+    apb.push(OP_READ_CHECK, R_BIN_CTRL, reset_ctrl);
+    apb.push(OP_READ_CHECK, R_BIN_SKIP, tb_bin_skip_reset());
+
+    // byte lane 1 alone carries CELL_EXP
+    apb.push(OP_WRITE, R_BIN_CTRL, 32'h0000_A502, '1, 4'b0010);
+    apb.push(OP_READ_CHECK, R_BIN_CTRL, (reset_ctrl & ~32'hFF00) | 32'hA500, BIN_CTRL_FIELDS);
+    apb.push(OP_WRITE, R_BIN_CTRL, reset_ctrl);
+    bin_ctrl_now = reset_ctrl;
+
+    value = tb_bin_ctrl_value("bin", int'(bin_ctrl_now));
+    if (value >= 0) begin
+      apb.push(OP_WRITE, R_BIN_CTRL, value);
+      apb.push(OP_READ_CHECK, R_BIN_CTRL, value, BIN_CTRL_FIELDS);
+      bin_ctrl_now = value;
+    end
+    tb_bin_ctrl_set(int'(bin_ctrl_now));
+    value = tb_bin_skip_value("bin");
+    if (value >= 0) begin
+      apb.push(OP_WRITE, R_BIN_SKIP, value);
+      apb.push(OP_READ_CHECK, R_BIN_SKIP, value, 32'hF);
+    end
+  endfunction
+
+  // BIN_CTRL and BIN_SKIP written under traffic
+  function automatic void bin_write_step();
+    string prefix;
+    int value;
+    if (bin_write_kind < 0 || apb.busy()) return;
+    if (bin_write_kind == 0 ? cycle - shader.released_at < bin_write_when :
+        longint'(shader.next_ray) < bin_write_when)
+      return;
+    prefix = $sformatf("bin_write_%0d", bin_write_next);
+    value = tb_bin_ctrl_value(prefix, int'(bin_ctrl_now));
+    if (value >= 0) begin
+      apb.push(OP_BIN_WRITE, R_BIN_CTRL, value);
+      apb.push(OP_READ_CHECK, R_BIN_CTRL, value, BIN_CTRL_FIELDS);
+      bin_ctrl_now = value;
+    end
+    value = tb_bin_skip_value(prefix);
+    if (value >= 0) begin
+      apb.push(OP_BIN_WRITE, R_BIN_SKIP, value);
+      apb.push(OP_READ_CHECK, R_BIN_SKIP, value, 32'hF);
+    end
+    bin_write_next++;
+    bin_write_kind = tb_bin_write_when(bin_write_next, bin_write_when);
+  endfunction
+
+  // WINDOW WRITES NEXT TO AN ACCEPTANCE
+  // Each trial waits for the unit to be idle for a while and writes a window
+  // register, which must be taken. It then presents one ray and a write of
+  // the same register together, so the write's access phase falls in the
+  // cycle after the acceptance and must get PSLVERR.
+
+  function automatic logic [11:0] trial_register(int trial);
+    case (trial % 4)
+      0: return R_WIN_BASE_LO;
+      1: return R_WIN_LIMIT_LO;
+      2: return R_SPILL_LO;
+      default: return R_CTRL;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] trial_value(logic [11:0] register);
+    case (register)
+      R_WIN_BASE_LO: return 32'(tb_window_base()) & 32'hFFFF_FF80;
+      R_WIN_LIMIT_LO: return 32'(tb_window_limit()) & 32'hFFFF_FF80;
+      R_SPILL_LO: return 32'(tb_spill_base()) & 32'hFFFF_FC00;
+      default: return 32'h1;
+    endcase
+  endfunction
+
+  function automatic void trial_step(bit ray_fire);
+    logic [11:0] register;
+    logic [31:0] value;
+    register = trial_register(trial_count);
+    value = trial_value(register);
+    case (trial_state)
+      0:
+      if (shader.next_ray < num_rays && !shader.valid && tb_in_flight() == 0 &&
+          shader.queue.size() == 0 && !shader.resume_valid && !apb.busy()) begin
+        apb.push(OP_WAIT_IDLE, R_STATUS);
+        trial_state = 1;
+      end
+      1:
+      if (!apb.busy()) begin
+        trial_at = cycle + 16 + longint'(tb_random(CONTROL_STREAM) % 48);
+        trial_state = 2;
+      end
+      2:
+      if (cycle >= trial_at && !apb.busy()) begin
+        if (register == R_CTRL) begin
+          apb.push(OP_WRITE, R_CTRL, 32'h3);
+        end else begin
+          apb.push(OP_WRITE, register, value + (register == R_SPILL_LO ? 32'h400 : 32'h80));
+          apb.push(OP_READ_CHECK, register, value + (register == R_SPILL_LO ? 32'h400 : 32'h80));
+          apb.push(OP_WRITE, register, value);
+        end
+        apb.push(OP_READ_CHECK, register, value);
+        trial_state = 3;
+      end
+      3:
+      if (!apb.busy()) begin
+        // the write reaches the unit with the ray, in the next cycle
+        apb.push(OP_TRIAL_REFUSED, register,
+                 register == R_CTRL ? 32'h2 : value ^ (register == R_SPILL_LO ? 32'h400 : 32'h80));
+        apb.push(OP_READ_CHECK, register, value);
+        shader.send_one = 1;
+        trial_at = cycle;
+        trial_state = 4;
+      end
+      default:
+      if (cycle == trial_at + 2) begin
+        if (!ray_fire) fail("a ray presented to the idle unit was not accepted in its first cycle");
+        if (apb.phase != 2 || apb.current.kind != OP_TRIAL_REFUSED)
+          fail("the trial write is not in its access phase in the cycle after the acceptance");
+        trial_count++;
+        trial_state = 0;
+      end
+    endcase
   endfunction
 
   // codes 2 to 15 in the ERR_COUNT array, BAD_TIME on its own
@@ -876,7 +1077,24 @@ module tb_top;
     apb.push(OP_READ, R_PERF_XFORM);
     apb.push(OP_READ, R_PERF_HITS);
     apb.push(OP_READ, R_PERF_MISSES);
+    apb.push(OP_READ, R_PERF_BIN_RAYS);
+    apb.push(OP_READ, R_PERF_BIN_TURNS);
+    apb.push(OP_READ_CHECK, R_STATUS, 32'h1, STATUS_FIELDS);
     apb.push(OP_FINAL, 12'h0, 32'd2);
+    final_wait_start = cycle;
+  endfunction
+
+  function automatic void check_status(logic [31:0] status);
+    int entries, slots;
+    entries = int'(status[13:4]);
+    slots = int'(status[24:16]);
+    status_reads++;
+    if (entries > bin_entries_max) bin_entries_max = entries;
+    if (entries > BIN_DEPTH) fail($sformatf("STATUS shows %0d bin buffer entries", entries));
+    if (slots > 256) fail($sformatf("STATUS shows %0d slots in use", slots));
+    if (status[0] && (entries != 0 || slots != 0))
+      fail($sformatf("STATUS shows IDLE with %0d bin buffer entries and %0d slots in use", entries,
+                     slots));
   endfunction
 
   function automatic void apb_done();
@@ -899,7 +1117,44 @@ module tb_top;
         final_values[$sformatf("%h", op.addr)] = apb.rdata;
         if (op.addr == R_PERF_CYCLES) perf_read_cycle = cycle;
       end
-      OP_WAIT_IDLE: if (!apb.rdata[0]) apb.push_front(OP_WAIT_IDLE, R_STATUS);
+      OP_WAIT_IDLE: begin
+        check_status(apb.rdata);
+        if (!apb.rdata[0]) begin
+          if (final_wait_start >= 0 && cycle - final_wait_start > 1000 &&
+              memory_quiet_since >= 0 && cycle - memory_quiet_since > 1000)
+            fail($sformatf("the unit is not idle %0d cycles after the last response, no AXI transfer open, STATUS %h",
+                           cycle - final_wait_start, apb.rdata));
+          else apb.push_front(OP_WAIT_IDLE, R_STATUS);
+        end
+      end
+      OP_STATUS: begin
+        if (apb.slverr) fail("STATUS read got PSLVERR");
+        check_status(apb.rdata);
+        if (apb.rdata[13:4] == 10'(BIN_DEPTH)) begin
+          if (ready_now && ready_before) fail("ray_ready high while STATUS shows the bin buffer full");
+          if (!ready_now && !ready_before) begin
+            bin_full_seen++;
+            u_cover.sample_bin_full();
+          end
+        end
+        if (reset_bin_entries > 0 && int'(apb.rdata[13:4]) >= reset_bin_entries) bin_reset_due = 1;
+      end
+      OP_BIN_WRITE: begin
+        if (apb.slverr) fail($sformatf("APB write to %h got PSLVERR", op.addr));
+        if (op.addr == R_BIN_CTRL) tb_bin_ctrl_set(int'(op.data));
+        if (tb_in_flight() > 0) begin
+          bin_writes_in_flight++;
+          u_cover.sample_bin_write(op.addr == R_BIN_SKIP, int'(op.data));
+        end
+      end
+      OP_TRIAL_REFUSED: begin
+        if (!apb.slverr)
+          fail($sformatf("write to %h in the cycle after an acceptance was taken", op.addr));
+        else begin
+          trials_refused++;
+          u_cover.sample_window_refused();
+        end
+      end
       OP_LOG_STATUS: begin
         int entries;
         entries = int'(apb.rdata[5:0]);
@@ -935,6 +1190,7 @@ module tb_top;
           setup_done = 1;
           perf_clear_cycle = cycle;
           shader.released = 1;
+          shader.released_at = cycle;
         end else begin
           final_done = 1;
         end
@@ -948,6 +1204,34 @@ module tb_top;
     minimum = tb_cfg({"expect_min_", name}, 0);
     if (real'(count) < minimum) fail($sformatf("%s seen %0d times, at least %0.0f expected", name,
                                                count, minimum));
+  endfunction
+
+  // Every turn releases between 1 and 32 rays of its bin, and every ray that
+  // entered a bin has been released once the unit is idle.
+  function automatic void compare_bins();
+    longint bin_rays, turns;
+    bin_rays = longint'(final_values[$sformatf("%h", R_PERF_BIN_RAYS)]);
+    turns = longint'(final_values[$sformatf("%h", R_PERF_BIN_TURNS)]);
+    $display("bin buffer: %0d rays entered a bin in %0d turns; STATUS read %0d times, at most %0d entries, full with ray_ready low %0d times",
+             bin_rays, turns, status_reads, bin_entries_max, bin_full_seen);
+    tb_bin_report();
+    if (bin_rays > tb_accepted_good())
+      fail($sformatf("PERF_BIN_RAYS %0d above the %0d good rays accepted", bin_rays,
+                     tb_accepted_good()));
+    if (bin_rays == 0 && turns != 0) fail($sformatf("PERF_BIN_TURNS %0d with no ray in a bin", turns));
+    if (bin_rays > 0 && (turns < (bin_rays + 31) / 32 || turns > bin_rays))
+      fail($sformatf("PERF_BIN_TURNS %0d for %0d rays in bins, %0d to %0d expected", turns,
+                     bin_rays, (bin_rays + 31) / 32, bin_rays));
+    if (tb_bins_used() < int'(tb_cfg("expect_min_bins", 0)) ||
+        tb_bins_used() > int'(tb_cfg("expect_max_bins", 64)))
+      fail($sformatf("the case rays fill %0d bins, %0.0f to %0.0f expected", tb_bins_used(),
+                     tb_cfg("expect_min_bins", 0), tb_cfg("expect_max_bins", 64)));
+    check_minimum("bin_full", bin_full_seen);
+    check_minimum("bin_entries", longint'(bin_entries_max));
+    check_minimum("bin_writes_in_flight", bin_writes_in_flight);
+    if (bin_write_kind >= 0) fail($sformatf("bin write %0d of the case was never made", bin_write_next));
+    if (window_trials && trials_refused != longint'(num_rays))
+      fail($sformatf("%0d of %0d window writes after an acceptance refused", trials_refused, num_rays));
   endfunction
 
   function automatic void compare_final();
@@ -1037,23 +1321,33 @@ module tb_top;
     check_minimum("fill_reads", memory.fill_reads);
     if (tb_reread_after_resume() < longint'(tb_cfg("expect_min_reread", 0)))
       fail($sformatf("only %0d resumed candidates found their line evicted", tb_reread_after_resume()));
+    if (reset_points.size() > 0) fail($sformatf("%0d resets of the case never made", reset_points.size()));
+    compare_bins();
     if (measure) begin
-      longint cycles, visits;
-      real rays;
+      longint cycles, visits, lookups;
+      real rays, hit_rate;
       cycles = shader.last_response - shader.first_request + 1;
       visits = box + tri_lines + xform;
       rays = real'(tb_accepted_case_good() > 0 ? tb_accepted_case_good() : 1);
-      $display("MEASURE %s %s",
+      lookups = longint'(final_values[$sformatf("%h", R_PERF_HITS)]) +
+          longint'(final_values[$sformatf("%h", R_PERF_MISSES)]);
+      // lookups without a read of their own, as the cache model counts them
+      hit_rate = real'(lookups - memory.node_reads) / real'(lookups > 0 ? lookups : 1);
+      $display("MEASURE %s %s %s",
                $sformatf("visits %0d cycles %0d visits_per_cycle %0.3f good_rays %0d rays_per_kcycle %0.2f",
                          visits, cycles, real'(visits) / real'(cycles), tb_accepted_case_good(),
                          1000.0 * real'(tb_accepted_case_good()) / real'(cycles)),
                $sformatf("node_visits_per_ray %0.2f visits_per_ray %0.2f bytes_per_ray %0.1f",
-                         real'(box) / rays, real'(visits) / rays, 32.0 * real'(memory.beats) / rays));
+                         real'(box) / rays, real'(visits) / rays, 32.0 * real'(memory.beats) / rays),
+               $sformatf("lines_per_ray %0.2f hit_rate %0.4f", real'(memory.node_reads) / rays,
+                         hit_rate));
       $display("FIGURE visits_per_cycle %0.3f", real'(visits) / real'(cycles));
       $display("FIGURE good_rays_per_kcycle %0.2f",
                1000.0 * real'(tb_accepted_case_good()) / real'(cycles));
       $display("FIGURE node_visits_per_ray %0.2f", real'(box) / rays);
       $display("FIGURE bytes_per_ray %0.1f", 32.0 * real'(memory.beats) / rays);
+      $display("FIGURE lines_per_ray %0.2f", real'(memory.node_reads) / rays);
+      $display("FIGURE hit_rate %0.4f", hit_rate);
     end
   endfunction
 
@@ -1087,8 +1381,8 @@ module tb_top;
     begin
       shader_model::resume_entry_t bogus;
       bogus.due = cycle;
-      bogus.handle = int'($urandom % 4096);
-      bogus.cmd = int'($urandom % 4);
+      bogus.handle = int'(tb_random(CONTROL_STREAM) % 4096);
+      bogus.cmd = int'(tb_random(CONTROL_STREAM) % 4);
       bogus.t = 32'h3F80_0000;
       bogus.dup = 1;
       bogus.tag = -1;
@@ -1112,7 +1406,6 @@ module tb_top;
 
   initial begin
     string case_path;
-    int seed;
     if (!$value$plusargs("case=%s", case_path)) begin
       $display("ERROR: no +case=FILE");
       $display("TEST FAILED");
@@ -1125,8 +1418,6 @@ module tb_top;
       $display("TEST FAILED");
       $finish;
     end
-    seed = int'(tb_cfg("seed", 1));
-    void'($urandom(seed));
     shader = new(num_rays);
     memory = new();
     shader.memory = memory;
@@ -1134,6 +1425,12 @@ module tb_top;
     watchdog = longint'(tb_cfg("watchdog", 40000));
     max_cycles = longint'(tb_cfg("max_cycles", 3000000));
     measure = tb_cfg("measure", 0) != 0;
+    status_poll = longint'(tb_cfg("status_poll", 128));
+    reset_bin_entries = int'(tb_cfg("reset_bin_entries", 0));
+    window_trials = tb_cfg("window_after_accept", 0) != 0;
+    shader.hold = window_trials;
+    bin_write_next = 1;
+    bin_write_kind = tb_bin_write_when(bin_write_next, bin_write_when);
     resets_left = int'(tb_cfg("resets", 0));
     for (int k = 1; k <= resets_left; k++) reset_points.push_back(num_rays * k / (resets_left + 2));
 
@@ -1160,6 +1457,9 @@ module tb_top;
       end
 
       tb_set_cycle(cycle);
+      ready_before = ready_now;
+      ready_now = ray_ready;
+      bin_reset_due = 0;
       ray_fire = ray_valid && ray_ready;
       resume_fire = resume_valid && resume_ready;
       if (resume_fire) u_cover.sample_resume(shader.current.cmd, shader.current.dup);
@@ -1171,15 +1471,19 @@ module tb_top;
       shader.resume_tick(resume_fire);
       shader.resp_tick(resp_fire, resp_seen);
       memory.tick(axi_req);
+      if (!memory.quiet()) memory_quiet_since = -1;
+      else if (memory_quiet_since < 0) memory_quiet_since = cycle;
       u_cover.sample_events(tb_cover_take());
       apb.tick(apb_rsp);
       if (apb.done) apb_done();
 
-      // mid-traffic reset
-      if (reset_points.size() > 0 && shader.next_ray >= reset_points[0] && setup_done) begin
+      // mid-traffic reset, with rays in the bin buffer if the case asks for it
+      if (reset_points.size() > 0 && shader.next_ray >= reset_points[0] && setup_done &&
+          (reset_bin_entries == 0 || bin_reset_due)) begin
         void'(reset_points.pop_front());
         $display("reset at cycle %0d with %0d rays in flight", cycle, tb_in_flight());
-        do_reset(1 + int'($urandom % 6));
+        if (bin_reset_due) u_cover.sample_bin_reset();
+        do_reset(1 + int'(tb_random(CONTROL_STREAM) % 6));
         last_progress = cycle;
         continue;
       end
@@ -1192,6 +1496,14 @@ module tb_top;
         apb.push(OP_READ_CHECK, R_WIN_BASE_LO, 32'(tb_window_base()) & 32'hFFFF_FF80);
         apb.push(OP_WRITE_ERR, R_CTRL, 32'h3);
       end
+
+      // bin buffer registers and STATUS
+      if (setup_done) bin_write_step();
+      if (setup_done && status_poll > 0 && !apb.busy() && cycle >= status_next) begin
+        status_next = cycle + status_poll;
+        apb.push(OP_STATUS, R_STATUS);
+      end
+      if (setup_done && window_trials) trial_step(ray_fire);
 
       // ENABLE low stops the intake, accepted rays still finish
       if (paused_at >= 0 && ray_fire && cycle > paused_at + 1)

@@ -269,6 +269,26 @@ static const xrt_ray_t *ray_of(int index)
   return index < num_rays ? &rays.rays[index] : &special[index - num_rays];
 }
 
+/* RANDOM STREAMS */
+
+/* The testbench draws from its own streams, one for each of its models, so
+   its stimulus does not depend on how the simulator orders or drops calls of
+   its own generator. */
+#define TB_STREAMS 4
+static uint64_t stream_state[TB_STREAMS];
+
+static void seed_streams(uint32_t case_seed)
+{
+  for (int k = 0; k < TB_STREAMS; k++) {
+    stream_state[k] =
+        ((uint64_t)case_seed + 1) * 0x9E3779B97F4A7C15ull + (uint64_t)(k + 1) * 0xBF58476D1CE4E5B9ull;
+    for (int i = 0; i < 8; i++)
+      xrt_rand(&stream_state[k]);
+  }
+}
+
+unsigned int tb_random(int stream) { return xrt_rand(&stream_state[stream & (TB_STREAMS - 1)]); }
+
 /* SETUP */
 
 int tb_init(const char *path)
@@ -281,6 +301,7 @@ int tb_init(const char *path)
   xrt_rays_build(&rays, &scene, &cfg);
   xrt_scene_env(&env, &scene, &cfg);
   seed = (uint32_t)xrt_cfg_num(&cfg, "seed", 1);
+  seed_streams(seed);
   only_status = -1;
   const char *only = xrt_cfg_str(&cfg, "expect_status", NULL);
   if (only && (only_status = xrt_status_code(only)) < 0) {
@@ -456,6 +477,109 @@ static void walk_expect(expect_t *e, const xrt_ray_t *ray, uint32_t spill_outsid
     e->spilled = walk.spilled;
 }
 
+/* RAY BINNING */
+
+static uint32_t bin_ctrl;  /* BIN_CTRL as last written */
+static long bin_rays[XRT_BINS];  /* good case rays by the bin of BIN_CTRL at acceptance */
+
+static int bin_mode_of(const char *text)
+{
+  static const char *names[] = {"off", "cell", "cell_octant"};
+  for (int mode = 0; mode < 3; mode++)
+    if (!strcmp(text, names[mode]))
+      return mode;
+  char *end;
+  long mode = strtol(text, &end, 10);
+  return *text && !*end && mode >= 0 && mode <= 3 ? (int)mode : -1;
+}
+
+/* BIN_CTRL after the keys PREFIX_mode and PREFIX_cell_exp are applied to the
+   value now in the register, or -1 when the case gives neither */
+int tb_bin_ctrl_value(const char *prefix, int current)
+{
+  char key[64];
+  uint32_t value = (uint32_t)current & 0xFF03u;
+  int given = 0;
+  snprintf(key, sizeof key, "%s_mode", prefix);
+  const char *mode = xrt_cfg_str(&cfg, key, NULL);
+  if (mode) {
+    int parsed = bin_mode_of(mode);
+    if (parsed < 0) {
+      note("bad value '%s' for %s", mode, key);
+      return -1;
+    }
+    value = (value & ~3u) | (uint32_t)parsed;
+    given = 1;
+  }
+  snprintf(key, sizeof key, "%s_cell_exp", prefix);
+  if (xrt_cfg_str(&cfg, key, NULL)) {
+    double exponent = xrt_cfg_num(&cfg, key, 0);
+    if (exponent < -128 || exponent > 127 || exponent != (int)exponent) {
+      note("bad value %g for %s", exponent, key);
+      return -1;
+    }
+    value = (value & ~0xFF00u) | ((uint32_t)(int)exponent & 0xFFu) << 8;
+    given = 1;
+  }
+  return given ? (int)value : -1;
+}
+
+/* BIN_SKIP from the key PREFIX_skip, or -1 */
+int tb_bin_skip_value(const char *prefix)
+{
+  char key[64];
+  snprintf(key, sizeof key, "%s_skip", prefix);
+  if (!xrt_cfg_str(&cfg, key, NULL))
+    return -1;
+  double skip = xrt_cfg_num(&cfg, key, 0);
+  if (skip < 0 || skip > 15 || skip != (int)skip) {
+    note("bad value %g for %s", skip, key);
+    return -1;
+  }
+  return (int)skip;
+}
+
+/* Write k of the keys bin_write_K_cycle (cycles after the setup) or
+   bin_write_K_rays (case rays accepted): returns 0 or 1 for the kind and the
+   count in when, or -1 when the case has no write k */
+int tb_bin_write_when(int k, long long *when)
+{
+  char key[64];
+  snprintf(key, sizeof key, "bin_write_%d_cycle", k);
+  if (xrt_cfg_str(&cfg, key, NULL)) {
+    *when = (long long)xrt_cfg_num(&cfg, key, 0);
+    return 0;
+  }
+  snprintf(key, sizeof key, "bin_write_%d_rays", k);
+  if (xrt_cfg_str(&cfg, key, NULL)) {
+    *when = (long long)xrt_cfg_num(&cfg, key, 0);
+    return 1;
+  }
+  return -1;
+}
+
+void tb_bin_ctrl_set(int value) { bin_ctrl = (uint32_t)value; }
+
+int tb_bins_used(void)
+{
+  int used = 0;
+  for (int bin = 0; bin < XRT_BINS; bin++)
+    used += bin_rays[bin] > 0;
+  return used;
+}
+
+void tb_bin_report(void)
+{
+  long most = 0, least = -1;
+  for (int bin = 0; bin < XRT_BINS; bin++)
+    if (bin_rays[bin]) {
+      most = bin_rays[bin] > most ? bin_rays[bin] : most;
+      least = least < 0 || bin_rays[bin] < least ? bin_rays[bin] : least;
+    }
+  printf("good case rays by bin at acceptance: %d bins used, %ld to %ld rays a bin\n",
+         tb_bins_used(), least < 0 ? 0 : least, most);
+}
+
 int tb_ray_accepted(int index)
 {
   expect_t *e = &expect[index];
@@ -475,8 +599,10 @@ int tb_ray_accepted(int index)
   accepted_all++;
   if (!xrt_intake_status(ray)) {
     accepted_good++;
-    if (index < num_rays)
+    if (index < num_rays) {
       accepted_case_good++;
+      bin_rays[xrt_bin_key(bin_ctrl & 3, (int8_t)(bin_ctrl >> 8), ray->origin, ray->dir)]++;
+    }
   }
   for (int i = 0; i < e->num_events; i++)
     add_event(e->events[i].code, ray->tag, e->events[i].info);
