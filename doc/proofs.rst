@@ -234,6 +234,126 @@ the strengthening invariants and the age classes against its own slot
 model (``a_proof_places``, ``a_proof_fifos``, ``a_proof_candidates`` and
 ``a_proof_classes``).
 
+Bin buffer
+~~~~~~~~~~
+
+The bin harness drives ``xrt_bin`` with 4 entries, 4 bins and 4 rays an
+epoch, as intake does. It offers a ray only while fewer than four rays are
+claimed, and ``slot_ready``, MODE and BIN_SKIP are free in every cycle.
+CELL_EXP is 0, every direction is +0, and each origin is 0.0, 1.0, 2.0 or
+3.0 on x and 0.0 or 1.0 on y, so the harness knows each ray's bin from its
+own short copy of the key: the x cell under CELL, the y and x cell parities
+under CELL_OCTANT and 0 under OFF and MODE 3. The key over all origins is
+left to the unit test. The entry carries the origin, the direction, the
+harness's bin and a mark, so the RAM holds only what the checks read.
+
+- The harness keeps a shadow of the buffer from the ports alone: the ray in
+  the input stage, the rays in the buffer and the claims of the last two
+  cycles. A claim while the shadow buffer is empty is a bypass. A turn
+  start shows at the ports as a buffered claim after a cycle with a free
+  slot and no claim, because a turn in progress claims in every such cycle.
+- Rays carry no tags. The environment may mark one ray as the first and one
+  as the second followed ray, each in the unit at most once at a time. The
+  marks are free, so what the tasks check for the marked rays holds for
+  every pair of rays. Tags given in turn would not do, because a ray can wait
+  in its bin while any number of later rays pass it.
+- The performance outputs may pulse in the cycle of their event or in the
+  next one, since the interface specification does not fix that cycle. The
+  unit pulses in the next cycle.
+- ``xrt_bin`` checks its own counts, lists, free entries, turn rules and
+  choice in simulation code that the proof front end does not read, so
+  none of those checks is part of these proofs. They run in every unit test
+  run. The ``flow`` task proves the counts as the ports show them.
+- The ``order`` and ``bound`` tasks are bounded checks from reset. On
+  ``order`` abc pdr was still at frame 8 or 9 after 5 to 15 minutes in
+  three runs, and at frame 7 after 3 minutes at 2 bins. On ``bound`` it was
+  at frame 9 after 7 minutes. abc bmc3 takes about 20 s for the first 13
+  steps of ``order`` but 3 minutes for the 14th, about the same at 2 bins
+  or with MODE and BIN_SKIP held, and smtbmc with yices was slower. We take
+  the cause to be that a wrong release needs a read of a freed entry that
+  still holds a mark, and no engine finds the invariant over the bin lists
+  that rules such a read out. At 16 cycles the ``bound`` task reaches about
+  six turns, so it can fail only for a low BIN_SKIP and a ray near the head
+  of its bin. The unit test checks the bound on every turn at every size.
+- The cover task reaches, within 40 steps, a bypass (step 3), a bypass
+  refused in the cycle after a claim (4), a full buffer (7), a turn that
+  goes to a bin holding fewer rays than another, which only the skip rule
+  does (10), and a turn end at the epoch boundary while its bin still holds
+  a ray (11). The override is seen two cycles after its turn starts and the
+  epoch end three cycles after its release, so both happen within the 14
+  cycles of ``order``.
+- The unit test also runs the harness on random stimulus in the four-state
+  simulator, where every property is a concurrent assertion (``make
+  test-bin``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 14 10 14 14
+
+   * - Property
+     - Harness, task
+     - Sizes
+     - Engine
+     - Result
+     - Depth
+   * - A buffered claim leaves exactly two cycles later and a bypass one
+       cycle later, and nothing else leaves. A claim needs a free slot and a
+       ray, a bypass needs an empty buffer and no claim in the cycle before,
+       the buffer never holds more than its 4 entries, and every ray offered
+       and not yet claimed is in the input stage or in the buffer.
+       ``perf_written`` pulses once for each ray written and never for a
+       bypass, and ``perf_turn`` once for each turn start that the ports
+       show, each in the cycle of its event or the next one.
+     - ``bin`` ``flow``
+     - 4 entries, 4 bins, epoch 4
+     - abc pdr
+     - proved
+     - unbounded
+   * - The first followed ray is released only while it is in the unit, so
+       exactly once. The second is never released ahead of the first when it
+       entered the first's bin while the first was in the unit.
+     - ``bin`` ``order``
+     - 4 entries, 4 bins, epoch 4
+     - abc bmc3
+     - no failure
+     - 14 cycles
+   * - With every slot free and BIN_SKIP fixed, a ray that is p-th in its
+       bin when written is released within p turns of its bin and within
+       p x (BIN_SKIP + 4) turns in all.
+     - ``bin`` ``bound``
+     - 4 entries, 4 bins, epoch 4
+     - abc bmc3
+     - no failure
+     - 16 cycles
+
+The bin tasks were run on their own with SymbiYosys, two side by side on a
+machine with a load of about 10 on 8 cores:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 12
+
+   * - Task
+     - Depth
+     - Result
+     - Time
+   * - ``flow``
+     - unbounded
+     - pass
+     - 32 s
+   * - ``order``
+     - 14
+     - pass
+     - 185 s
+   * - ``bound``
+     - 16
+     - pass
+     - 41 s
+   * - ``cover``
+     - 40
+     - pass
+     - 2 s
+
 Results
 -------
 

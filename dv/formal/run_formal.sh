@@ -21,6 +21,7 @@ stack window
 stack entries
 stack entries_quiet
 stack window_log
+bin order
 fetch waiters_regs4
 stack order_quiet
 stack entries_window
@@ -54,10 +55,14 @@ stack order_window
 stack window_entry
 stack cover_tlas
 stack cover_window
+bin bound
+bin flow
+bin cover
 "
 # The stack tasks are bounded checks: order 15 cycles, order_quiet 21,
 # entries 17, entries_quiet 21, window 14, window_quiet 21, order_window 15,
-# entries_window 17, window_entry 15, window_log 21.
+# entries_window 17, window_entry 15, window_log 21. The bin tasks order and
+# bound are bounded checks of 14 and 16 cycles.
 
 run_task() {
   local harness=$1 task=$2 name=$1_$2 start rc status
