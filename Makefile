@@ -8,8 +8,14 @@ RTL_F := rtl/xrt_top.f
 SIM_F := rtl/xrt_macros_sim.f
 VERILATOR ?= verilator
 SLANG ?= slang
-VERILATOR_FLAGS := -Wall --assert --timing -j $(JOBS) -O2 --x-assign unique --x-initial unique
-CFLAGS_DPI := -O2 -ffp-contract=off -fno-fast-math
+# The unit models compile at -O1, and their run-once code at -O0. On the box
+# pipe this halves the compile and runs no slower than -O2. Every model file
+# is compiled on its own, so a mutant's copy recompiles only the files that
+# its line changes. CFLAGS_DPI carries no -O level because it would override
+# these for the model files.
+VERILATOR_FLAGS := -Wall --assert --timing -j $(JOBS) -O2 --x-assign unique --x-initial unique --output-groups 0 \
+                   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+CFLAGS_DPI := -ffp-contract=off -fno-fast-math
 
 UNIT_TESTS :=
 TOP_TESTS :=
@@ -32,9 +38,12 @@ PARALLEL = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
 # COMPILER CACHE
 # Every simulator build compiles the same runtime library, so ccache, where it
 # is installed, keeps one copy for all builds, the mutant copies included.
+# Paths inside the tree are hashed relative to its root, so a copy of the tree
+# finds the objects of every model file that its mutant leaves unchanged.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
 endif
 
 include tools/tools.mk

@@ -10,11 +10,22 @@ active=dv/mutants/active_tests.txt
 waived=dv/mutants/waived.tsv
 work=${BUILD:-build}/mutants
 jobs=${MUTANT_JOBS:-4}
+limit=${MUTANT_TIMEOUT:-2400}
 mkdir -p "$work"
+
+# Every copy compiles into one cache, with paths relative to its own root
+# (CCACHE_BASEDIR in the Makefile), so a mutant recompiles only the model
+# files that its line changes.
+export CCACHE_DIR=${CCACHE_DIR:-$root/$work/ccache}
+
+# The first row of each test fills the cache for the other rows of that test,
+# which queue behind the first row of every test. Tests whose build
+# or run is long go first, in this order, and the others follow in table order.
+long_tests="test-stack test-box test-sched test-trav test-intake test-fetch test-xform test-tri"
 
 run_one() {
   local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
-  local dir=$work/$id log=$work/$id.log
+  local dir=$work/$id log=$work/$id.log start=$(date +%s)
   # The copy and its build are large: only the log is kept
   trap "rm -rf '$dir'" RETURN
   rm -rf "$dir"
@@ -31,30 +42,35 @@ run_one() {
     line=$matches
   fi
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = $ENV{NEW} . "\n" }' "$dir/$file"
-  if ! (cd "$dir" && verilator --lint-only -Wno-fatal --top-module xrt_top -f rtl/xrt_macros_sim.f -f rtl/xrt_top.f) > "$log" 2>&1; then
+  # The whole mutated design must elaborate, whichever unit the test builds
+  if ! (cd "$dir" && ${SLANG:-slang} --quiet --top xrt_top -f rtl/xrt_macros_sim.f -f rtl/xrt_top.f) > "$log" 2>&1; then
     echo "$id NO_BUILD $file:$line"
     return
   fi
-  timeout 2400 make -C "$dir" --no-print-directory BUILD="$root/$dir/build" FAIL_FAST=1 "$test" >> "$log" 2>&1
-  local rc=$?
+  timeout "$limit" make -C "$dir" --no-print-directory BUILD="$root/$dir/build" FAIL_FAST=1 "$test" >> "$log" 2>&1
+  local rc=$? elapsed=$(($(date +%s) - start))
   if [ $rc -eq 124 ]; then
-    echo "$id TIMEOUT $test"
+    echo "$id TIMEOUT $test ${elapsed}s"
   elif [ $rc -ne 0 ]; then
     if grep -q "^%Error" "$log" && ! grep -q "passed\|failed\|FAIL\|mismatch\|Assertion" "$log"; then
-      echo "$id NO_BUILD $test"
+      echo "$id NO_BUILD $test ${elapsed}s"
     else
-      echo "$id KILLED $test"
+      echo "$id KILLED $test ${elapsed}s"
     fi
   else
-    echo "$id SURVIVED $test"
+    echo "$id SURVIVED $test ${elapsed}s"
   fi
 }
 export -f run_one
-export root work
+export root work limit
 
 [ -f "$table" ] && [ -f "$active" ] || { echo "mutant table or active list missing"; exit 1; }
 rows=$(grep -v "^#" "$table" | tail -n +2 | awk -F'\t' 'NR==FNR { on[$1] = 1; next } on[$5]' "$active" -)
 [ -n "$rows" ] || { echo "no active mutants"; exit 1; }
+rows=$(printf '%s\n' "$rows" | awk -F'\t' -v long="$long_tests" '
+  BEGIN { n = split(long, names, " "); for (i = 1; i <= n; i++) rank[names[i]] = i }
+  { print (seen[$5]++ ? 1 : 0) "\t" ($5 in rank ? rank[$5] : 99) "\t" NR "\t" $0 }' |
+  sort -t$'\t' -k1,1n -k2,2n -k3,3n | cut -f4-)
 
 results=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind test old new; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"

@@ -2,7 +2,8 @@
 
 UNIT_BUILD ?= $(or $(BUILD),build)/unit
 UNIT_VERILATOR ?= $(or $(VERILATOR),verilator)
-UNIT_VERILATOR_FLAGS = --binary --assert -Wall -j 0 -CFLAGS "-O2 -ffp-contract=off"
+UNIT_VERILATOR_FLAGS = --binary --assert -Wall -j 0 --output-groups 0 -CFLAGS "-ffp-contract=off" \
+                       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 UNIT_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+7
 
 UNIT_FP_TESTS = fp_pkg fp_add fp_mul fp_wsub fp_rcp xf_add xf_mul xf_rcp xf_add_dir xf_rot_mul
