@@ -136,6 +136,22 @@ orient_planes              origins on the planes of oriented children, direction
 bench_thin                 thin-strip benchmark with oriented BLAS nodes
 bench_thin_aabb            the same triangles, topology and rays, every node
                            axis-aligned
+bin_off_random             binning off over instances with masks, flags and
+                           candidates of both kinds
+bin_octant_random          binning by cell and octant with every key drawn, BIN_SKIP 2
+bin_backpressure           resp_ready low for long stretches, every slot and the bin
+                           buffer full, then the drain
+bin_reset_traffic          two resets while the bin buffer holds at least 64 rays
+bin_writes                 MODE, CELL_EXP and BIN_SKIP written under traffic
+bin_one_cell               every origin in one cell, so one bin holds every ray
+bin_every_cell             origins over 4 x 4 x 4 cells, so every bin holds rays
+bin_malformed              10% malformed rays with binning by cell and stretches of
+                           resp_ready low
+window_after_accept        window, spill base and INVALIDATE written in the cycle after
+                           an acceptance and after the unit has been idle
+bench_off                  the benchmark with binning off
+bench_bounce               bounce rays in warps from patches of the benchmark's scene
+bench_bounce_off           the bounce rays with binning off
 =========================  =========================================================
 
 The reference model has no timing. Where the specification lets timing
@@ -348,6 +364,62 @@ ERR_COUNT_TIME beside the other error counters. The keys
 walk entered a motion instance, met one that only its interpolated matrix
 makes bad, or met one that is bad by a non-finite M1.
 
+Binning is on from reset, so every case runs through the bin buffer. The
+setup reads BIN_CTRL and BIN_SKIP against the reset values of the register
+header, writes CELL_EXP through byte lane 1 alone and restores the reset
+value. A case changes the registers with the keys ``bin_mode`` (``off``,
+``cell``, ``cell_octant`` or 0 to 3), ``bin_cell_exp`` and ``bin_skip``,
+which the setup writes and reads back. The keys ``bin_write_K_rays`` and
+``bin_write_K_cycle`` make write K under traffic, once that many case rays
+were accepted or that many cycles after the setup, with
+``bin_write_K_mode``, ``bin_write_K_cell_exp`` and ``bin_write_K_skip``.
+Each write must be taken and read back, and a write that the case never
+makes fails it. ``expect_min_bin_writes_in_flight`` is the least number of
+register writes made while rays were in flight.
+
+Every case reads STATUS every 128 cycles (key ``status_poll``) and fails
+when a read shows:
+
+- more than 256 bin buffer entries or slots in use,
+- IDLE beside a claimed entry or a slot in use,
+- 256 entries while ``ray_ready`` was high in both the setup and the access
+  cycle of the read, because the specification does not say which of the
+  two cycles a read shows.
+
+At the end of every case STATUS must show IDLE with no entry and no slot in
+use. PERF_BIN_RAYS must not exceed the good rays accepted since the last
+reset. PERF_BIN_TURNS must be zero when PERF_BIN_RAYS is, and otherwise lie
+between PERF_BIN_RAYS / 32 (rounded up) and PERF_BIN_RAYS, because every
+turn releases 1 to 32 rays of its bin and every ray in a bin is released
+before the unit is idle.
+
+The testbench keys every good case ray at its acceptance with the reference
+model's ``xrt_bin_key`` under the BIN_CTRL value last written, and
+``expect_min_bins`` and ``expect_max_bins`` bound the number of bins that
+the case rays reach. The scene key ``origin_cells`` = n moves every ray's
+origin into one of n cells of 2^``origin_cell_exp`` on each axis, counted
+from the cell of the scene's lower corner, and keeps the point the ray aims
+at. bin_one_cell uses one cell and bin_every_cell 4 x 4 x 4.
+
+``resp_stall`` holds ``resp_ready`` low for that many cycles after every
+``resp_stall_gap`` cycles (2,000 unless given). ``expect_min_bin_full`` is
+the least number of STATUS reads that find the buffer full while
+``ray_ready`` is low, and ``expect_min_bin_entries`` the least largest
+BIN_ENTRIES read. With ``reset_bin_entries`` the mid-traffic resets of a case
+wait for a STATUS read with at least that many entries, and the reset comes
+in the cycle of that read. A case fails when one of its resets is never
+made.
+
+window_after_accept runs one trial a ray. Once the unit has been idle for 16
+to 63 cycles, a write of the window base, the window limit, the spill base
+or INVALIDATE must be taken and reads back, and the old value is restored.
+The testbench then presents a ray and the setup phase of a write to the same
+register in one cycle, so the write's access phase falls in the cycle after
+the acceptance. The write must get PSLVERR and the register must keep its
+value. A ray that the idle unit does not accept at once fails the trial. The
+trials take the four registers in turn, and 30% of the rays are malformed,
+so some writes meet the cycle in which a bad ray is screened.
+
 Targets
 -------
 
@@ -355,36 +427,42 @@ Targets
 the named case measured. A missed target fails the run unless the
 known-issues list names it, and a figure that is missing always fails it.
 
-========================  ============  ===============  ==================================
-Target name               Limit         Case             Figure
-========================  ============  ===============  ==================================
-visits_per_cycle          at least 0.8  bench            node visits per cycle
-malformed_good_ray_ratio  at least 0.9  bench_malformed  good rays per cycle against bench
-instance_latency          at most 40    latency          maximum cycles from instance
-                                                         record to first BLAS lookup
-exit_latency              at most 4     latency          maximum cycles from BLAS exit to
-                                                         next TLAS lookup
-instance_latency_loaded   at most 40    bench            the same maximum, printed with
-                                                         median and 99th percentile
-exit_latency_loaded       at most 4     bench            the same maximum, printed with
-                                                         median and 99th percentile
-wide_rays_per_kcycle      at least the  bench_wide       rays per 1,000 cycles
+========================  ================  ===============  ==================================
+Target name               Limit             Case             Figure
+========================  ================  ===============  ==================================
+visits_per_cycle          at least 0.8      bench            node visits per cycle
+malformed_good_ray_ratio  at least 0.9      bench_malformed  good rays per cycle against bench
+instance_latency          at most 40        latency          maximum cycles from instance
+                                                             record to first BLAS lookup
+exit_latency              at most 4         latency          maximum cycles from BLAS exit to
+                                                             next TLAS lookup
+instance_latency_loaded   at most 40        bench            the same maximum, printed with
+                                                             median and 99th percentile
+exit_latency_loaded       at most 4         bench            the same maximum, printed with
+                                                             median and 99th percentile
+wide_rays_per_kcycle      at least the      bench_wide       rays per 1,000 cycles
                           figure of
                           bench
-instance_latency_static   at most 40    motion_latency   maximum uncontended cycles from a
-                                                         static record to first BLAS lookup
-instance_latency_motion   at most 40    motion_latency   the same from a motion record
-instance_latency_starved  at most 40    motion_latency   the same, over the samples with a
-                                                         starvation pick in the wait
-exit_latency_uncontended  at most 4     motion_latency   maximum uncontended cycles from
-                                                         BLAS exit to next TLAS lookup
-thin_rays_per_kcycle      at least the  bench_thin       rays per 1,000 cycles
+instance_latency_static   at most 40        motion_latency   maximum uncontended cycles from a
+                                                             static record to first BLAS lookup
+instance_latency_motion   at most 40        motion_latency   the same from a motion record
+instance_latency_starved  at most 40        motion_latency   the same, over the samples with a
+                                                             starvation pick in the wait
+exit_latency_uncontended  at most 4         motion_latency   maximum uncontended cycles from
+                                                             BLAS exit to next TLAS lookup
+thin_rays_per_kcycle      at least the      bench_thin       rays per 1,000 cycles
                           figure of
                           bench_thin_aabb
-thin_node_visits_per_ray  below the     bench_thin       node visits per ray
+thin_node_visits_per_ray  below the         bench_thin       node visits per ray
                           figure of
                           bench_thin_aabb
-========================  ============  ===============  ==================================
+bounce_rays_per_kcycle    above the         bench_bounce     rays per 1,000 cycles
+                          figure of
+                          bench_bounce_off
+bounce_lines_per_ray      below the         bench_bounce     lines read per ray
+                          figure of
+                          bench_bounce_off
+========================  ================  ===============  ==================================
 
 The latency monitor marks a BLAS exit as uncontended when no other express
 ray was waiting at the decision of traversal control, and no other ray's
@@ -417,6 +495,20 @@ bench_motion runs the benchmark with every instance a motion record and
 random ray times. It has no target, and the report prints its rays per
 1,000 cycles and bytes read per ray beside those of bench. Node visits per
 cycle stays a target of bench alone.
+
+bench keeps its target of 0.8 node visits per cycle with binning at the
+reset values. bench_off runs the same rays with binning off and has no
+target. The report prints its visits per cycle, rays per 1,000 cycles,
+lines and bytes read per ray and hit rate beside those of bench.
+
+bench_bounce and bench_bounce_off run the bounce rays with binning at the
+reset values and off. The binned case must read fewer lines per ray and
+carry more rays per 1,000 cycles than bench_bounce_off in the same run, and
+the report prints the hit rate and bytes read per ray of both. Lines read
+are the node and record reads at the AXI port, and the hit rate counts the
+lookups without a read of their own, (PERF_CACHE_HITS + PERF_CACHE_MISSES -
+lines read) / (PERF_CACHE_HITS + PERF_CACHE_MISSES), as the cache model
+counts it.
 
 A run of ``make test`` on the release 1.3 RTL passed 84 of the 85 cases
 (75 cases and 10 benchmark cases). Case wide_deep_tlas stopped on the
@@ -451,6 +543,299 @@ every target above. Case orient_resume_evicted found 4 resumed candidates
 whose line had been evicted, against its minimum of 5. Its scene now has
 twice the rays and four times the instances, and it then found 30 in the
 instrumented build.
+
+A run of ``make test`` on the binning RTL passed all 97 cases and met every
+target but the two of bench_bounce, which the known-issues list names. The
+figures of that run:
+
+=====================================  ================  ========
+Figure                                 Case              Value
+=====================================  ================  ========
+node visits per cycle                  bench             0.831
+node visits per cycle                  bench_off         0.840
+rays per 1,000 cycles                  bench             17.52
+rays per 1,000 cycles                  bench_off         17.70
+rays per 1,000 cycles                  bench_malformed   17.60
+rays per 1,000 cycles                  bench_wide        21.95
+rays per 1,000 cycles                  bench_motion      13.17
+rays per 1,000 cycles                  bench_thin        18.08
+rays per 1,000 cycles                  bench_thin_aabb   9.77
+rays per 1,000 cycles                  bench_bounce      33.56
+rays per 1,000 cycles                  bench_bounce_off  33.89
+lines read per ray                     bench             13.65
+lines read per ray                     bench_off         13.93
+lines read per ray                     bench_bounce      1.64
+lines read per ray                     bench_bounce_off  1.49
+bytes read per ray                     bench             1,366.3
+bytes read per ray                     bench_off         1,399.2
+bytes read per ray                     bench_bounce      168.0
+bytes read per ray                     bench_bounce_off  152.4
+hit rate                               bench             71.56%
+hit rate                               bench_off         71.09%
+hit rate                               bench_bounce      92.12%
+hit rate                               bench_bounce_off  92.84%
+wait from ready to pick, median        bench             5
+wait from ready to pick, max           bench             1,677
+instance record to BLAS lookup, max    latency           38
+BLAS exit to TLAS lookup, max          latency           3
+static record, uncontended max         motion_latency    39
+motion record, uncontended max         motion_latency    39
+with a starvation pick, max            motion_latency    37
+BLAS exit, uncontended max             motion_latency    4
+=====================================  ================  ========
+
+The good-ray ratio of bench_malformed against bench is 1.005. With binning
+off the turns of bench release 32 rays each (129 turns for 4,095 rays in
+bins), and at the reset values 8.3 (492 turns).
+
+Cycle counts and the build
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In release 1.3 the instrumented build took 210,702 cycles for
+bench_malformed, where the plain build took 205,625. Every case starts from
+random values of the flops that are not reset, drawn from the simulator's
+seed (``+verilator+seed``, which ``run_top.sh`` sets to the case seed, or to
+``TB_SIM_SEED`` where that is set). We ran bench and bench_malformed on the
+release 1.3 RTL in the plain build with seeds 2024, 7 and 99. Each case took the same number of cycles with every
+seed (233,181 and 205,625), with the same visits and bytes read, so no state
+that is not reset steers their timing. The binning RTL gives the same
+result: 233,764 and 208,766 cycles with each of the three seeds.
+
+The difference came from the testbench. It took every random choice
+(resume delays, the order of read beats, write response delays and the
+ready draws) from the simulator's own generator, and the shader model drew
+its ray gap inside the condition that decides whether a ray may be sent at
+all. The plain build evaluates that draw in every cycle in which the shader
+has no ray to present, the instrumented build only where the condition
+needs it. From the first such cycle on, the two builds therefore drew
+different numbers for everything else. The first response that differs is
+the final response of the ray sent in the first cycle after reset (cycle 37
+in the plain build, 40 in the instrumented one), and a plain build whose
+draw function also printed each value took the instrumented build's 210,702
+cycles.
+
+The testbench now draws from its own streams in the DPI library, one for
+the shader model, one for the memory and one for resets and directed
+trials, seeded from the case seed, and no draw sits inside a condition. The
+plain and instrumented builds of one tree now take the same cycles
+(208,766 for bench_malformed on the binning RTL). The stimulus differs from
+that of release 1.3, so the figures of release 1.4 are not comparable cycle
+for cycle with the release 1.3 figures above.
+
+Binning study
+-------------
+
+We ran the bin rule in the cache model to choose the reset values of
+BIN_CTRL and BIN_SKIP and the buffer depth. The model replays the reference
+model's line trace of every ray through the cache, the miss registers and
+the read bus, with 256 slots and the read policy of ``make bench`` (one
+lookup a cycle, 100 cycles from a lookup to the ray's next one, 128 miss
+registers, reads of 400 cycles plus their beats on a 32-byte bus, instance
+records read as 64-byte halves and never installed). With a ``--bin``
+option the rays no longer fill the slots at once. They are accepted in
+request order, one a cycle while a buffer entry is unclaimed, keyed by
+``xrt_bin_key`` of the reference model, and they take free slots in the
+order of the bin rule. The buffer is modelled cycle by cycle at the model's
+own timing:
+
+- A ray is keyed in its acceptance cycle, enters its bin in the next cycle
+  and is counted there from the cycle after.
+- A ray that finds the buffer empty, no turn in progress, no release in the
+  cycle before and a slot free is released at once and starts no turn.
+- A turn releases the head of one bin, one ray a cycle while a slot is free,
+  and ends after the release that makes the count of released rays a
+  multiple of 32 or that empties the bin. A ray appended in the cycle of the
+  last release keeps the turn going.
+- The choice is made from the counts, skip counters and current bin of the
+  cycle before the turn's first release, and a turn starts only after a
+  cycle without a release, so every turn change costs one release cycle.
+  The 4-bit skip counters, the override by BIN_SKIP and the fullest bin
+  with ties to the lower index are as specified.
+- A slot freed in a cycle can be taken from the next one, and a released
+  ray makes its first lookup in the cycle after its release.
+
+The registers are not written during a run and every ray is good, so no ray
+is retired at intake. The figures below were produced by ``make
+bin-study``, which runs ``xrt_cache_sim --inst=none --inst-half --mshr=128
+--loop=100`` with ``--bin=MODE --bin-cell-exp=N --bin-skip=N
+--bin-depth=N`` for every row on the cases bench and bench_bounce and
+prints one ``BIN`` line a row. It takes about 2 minutes on one core.
+
+Hit rate counts the lookups without a read of their own, lines and bytes
+are those read per ray, and rays is the model's estimate of rays per 1,000
+cycles over the whole run. The row "no buffer" is the model without the
+buffer, where the first 256 rays take their slots at once. OFF does not
+depend on CELL_EXP or BIN_SKIP. The rays of bench start anywhere in the
+scene and aim at a random point in it. The rays of bench_bounce leave 32
+small patches of instance surfaces in warps of 32 rays, 4 warps a patch,
+with the warps in a shuffled order. The CELL_EXP values run from the patch
+size (2^-2) past the spacing of the instances (3 units) to cells of 32
+units.
+
+Case bench:
+
+===========  ========  ========  ========  ======  =======  ======  ========  ======  =======  ======
+Setting                          256 entries                        512 entries
+-------------------------------  ---------------------------------  ---------------------------------
+MODE         CELL_EXP  BIN_SKIP  hit rate  lines   bytes    rays    hit rate  lines   bytes    rays
+===========  ========  ========  ========  ======  =======  ======  ========  ======  =======  ======
+no buffer                        70.41%    14.04   1,413.6  18.03
+OFF                              70.37%    14.06   1,416.0  18.00   70.37%    14.06   1,416.0  18.00
+CELL         -2        0         70.45%    14.02   1,411.7  18.02   70.45%    14.02   1,412.4  17.80
+CELL         -2        8         70.37%    14.06   1,416.5  18.03   70.35%    14.07   1,417.1  17.93
+CELL         -2        15        70.33%    14.08   1,417.6  18.13   70.42%    14.03   1,414.0  18.24
+CELL         -1        0         70.35%    14.06   1,416.5  17.95   70.40%    14.04   1,413.8  17.65
+CELL         -1        8         70.48%    14.00   1,410.3  18.38   70.46%    14.02   1,410.0  17.93
+CELL         -1        15        70.27%    14.10   1,421.8  17.95   70.36%    14.06   1,416.9  17.71
+CELL         0         0         70.67%    13.91   1,398.2  18.43   70.59%    13.95   1,404.0  17.85
+CELL         0         8         70.56%    13.97   1,406.0  17.99   70.45%    14.02   1,410.8  18.07
+CELL         0         15        70.47%    14.01   1,410.2  17.86   70.57%    13.96   1,403.2  18.30
+CELL         1         0         70.47%    14.01   1,410.7  17.63   70.49%    14.00   1,410.0  17.68
+CELL         1         8         70.52%    13.99   1,408.1  18.09   70.41%    14.04   1,413.3  17.64
+CELL         1         15        70.43%    14.03   1,412.1  17.21   70.64%    13.93   1,401.8  17.86
+CELL         2         0         70.43%    14.03   1,413.4  18.12   70.60%    13.95   1,404.8  17.87
+CELL         2         8         70.52%    13.99   1,407.8  17.99   70.54%    13.98   1,406.8  17.99
+CELL         2         15        70.59%    13.95   1,404.0  18.32   70.55%    13.97   1,406.5  17.87
+CELL         3         0         70.73%    13.88   1,395.7  17.97   71.07%    13.73   1,377.4  17.79
+CELL         3         8         70.83%    13.84   1,391.3  18.14   70.92%    13.80   1,384.4  17.46
+CELL         3         15        70.86%    13.82   1,389.4  17.69   70.88%    13.81   1,387.1  18.15
+CELL         4         0         70.72%    13.89   1,396.5  17.96   71.12%    13.70   1,374.5  17.63
+CELL         4         8         71.08%    13.72   1,376.4  18.07   71.14%    13.69   1,373.4  17.84
+CELL         4         15        70.87%    13.82   1,388.3  18.05   71.11%    13.70   1,374.5  17.69
+CELL         5         0         70.89%    13.81   1,385.6  18.05   71.37%    13.58   1,358.8  18.79
+CELL         5         8         70.97%    13.77   1,382.2  18.46   71.41%    13.56   1,356.6  18.57
+CELL         5         15        71.04%    13.74   1,377.4  18.00   71.35%    13.59   1,360.1  18.20
+CELL_OCTANT  -2        0         70.51%    13.99   1,407.9  18.46   70.86%    13.83   1,389.4  17.97
+CELL_OCTANT  -2        8         70.51%    13.99   1,407.5  17.93   70.73%    13.89   1,395.0  17.90
+CELL_OCTANT  -2        15        70.54%    13.98   1,406.6  17.66   70.72%    13.89   1,396.0  17.91
+CELL_OCTANT  -1        0         70.52%    13.98   1,407.9  18.37   70.79%    13.86   1,392.9  18.08
+CELL_OCTANT  -1        8         70.61%    13.94   1,402.2  18.34   70.71%    13.89   1,395.3  18.40
+CELL_OCTANT  -1        15        70.57%    13.96   1,404.0  17.31   70.85%    13.83   1,388.5  18.41
+CELL_OCTANT  0         0         70.63%    13.93   1,400.5  17.95   70.75%    13.87   1,393.8  18.20
+CELL_OCTANT  0         8         70.45%    14.02   1,411.3  18.19   70.69%    13.90   1,396.6  18.06
+CELL_OCTANT  0         15        70.54%    13.98   1,406.2  18.30   70.75%    13.88   1,394.1  18.11
+CELL_OCTANT  1         0         70.52%    13.99   1,408.0  17.97   70.74%    13.88   1,394.3  17.83
+CELL_OCTANT  1         8         70.45%    14.02   1,411.3  18.00   70.78%    13.86   1,393.0  17.83
+CELL_OCTANT  1         15        70.58%    13.96   1,402.5  18.36   70.82%    13.84   1,389.4  17.92
+CELL_OCTANT  2         0         70.61%    13.94   1,401.0  18.46   70.85%    13.83   1,387.8  18.21
+CELL_OCTANT  2         8         70.58%    13.96   1,403.5  18.19   70.74%    13.88   1,394.9  18.26
+CELL_OCTANT  2         15        70.59%    13.95   1,402.9  17.98   70.74%    13.88   1,394.0  18.15
+CELL_OCTANT  3         0         70.51%    13.99   1,407.5  17.97   70.85%    13.83   1,388.2  17.65
+CELL_OCTANT  3         8         70.61%    13.94   1,402.1  18.11   70.75%    13.88   1,394.1  18.28
+CELL_OCTANT  3         15        70.53%    13.98   1,406.1  18.08   70.74%    13.88   1,393.2  17.78
+CELL_OCTANT  4         0         70.58%    13.95   1,403.5  18.21   70.78%    13.86   1,392.5  17.87
+CELL_OCTANT  4         8         70.54%    13.98   1,406.5  17.81   70.88%    13.82   1,386.8  18.46
+CELL_OCTANT  4         15        70.68%    13.91   1,398.5  18.13   70.79%    13.86   1,390.3  18.09
+CELL_OCTANT  5         0         70.49%    14.00   1,407.7  17.60   70.72%    13.89   1,395.5  18.29
+CELL_OCTANT  5         8         70.60%    13.95   1,402.2  17.94   70.92%    13.80   1,383.6  18.22
+CELL_OCTANT  5         15        70.57%    13.96   1,405.3  17.52   70.94%    13.78   1,383.9  17.82
+===========  ========  ========  ========  ======  =======  ======  ========  ======  =======  ======
+
+Case bench_bounce:
+
+===========  ========  ========  ========  ======  =======  ======  ========  ======  =======  ======
+Setting                          256 entries                        512 entries
+-------------------------------  ---------------------------------  ---------------------------------
+MODE         CELL_EXP  BIN_SKIP  hit rate  lines   bytes    rays    hit rate  lines   bytes    rays
+===========  ========  ========  ========  ======  =======  ======  ========  ======  =======  ======
+no buffer                        92.47%    1.56    159.5    33.32
+OFF                              92.48%    1.56    159.5    33.46   92.48%    1.56    159.5    33.46
+CELL         -2        0         91.08%    1.85    188.8    32.74   90.90%    1.89    194.0    33.18
+CELL         -2        8         91.31%    1.80    183.2    32.92   90.88%    1.89    193.8    33.58
+CELL         -2        15        91.38%    1.79    182.2    33.36   91.18%    1.83    187.5    33.26
+CELL         -1        0         91.45%    1.78    181.3    34.08   91.39%    1.79    183.1    35.27
+CELL         -1        8         91.66%    1.73    175.9    33.39   91.25%    1.82    186.7    34.62
+CELL         -1        15        91.49%    1.77    180.0    32.85   91.28%    1.81    186.1    35.18
+CELL         0         0         91.58%    1.75    177.9    33.70   91.40%    1.79    182.7    33.57
+CELL         0         8         91.65%    1.73    176.8    33.22   91.43%    1.78    181.8    34.15
+CELL         0         15        91.51%    1.76    180.0    34.03   91.49%    1.77    181.1    32.86
+CELL         1         0         91.44%    1.78    182.3    33.33   91.36%    1.79    184.4    34.17
+CELL         1         8         91.61%    1.74    177.5    33.41   91.40%    1.79    183.5    32.62
+CELL         1         15        91.73%    1.72    175.1    32.91   91.55%    1.76    180.0    33.16
+CELL         2         0         91.70%    1.72    176.1    33.03   91.57%    1.75    179.5    34.54
+CELL         2         8         91.80%    1.70    173.2    33.16   91.52%    1.76    180.6    33.25
+CELL         2         15        91.78%    1.71    174.5    32.92   91.57%    1.75    179.8    32.79
+CELL         3         0         91.65%    1.73    177.0    32.74   91.40%    1.79    183.7    32.74
+CELL         3         8         91.87%    1.69    172.2    33.10   91.60%    1.75    179.4    32.66
+CELL         3         15        91.85%    1.69    173.2    32.90   91.48%    1.77    181.6    33.12
+CELL         4         0         91.39%    1.79    183.3    33.00   91.26%    1.81    187.2    32.74
+CELL         4         8         91.90%    1.68    172.0    33.54   91.48%    1.77    181.3    33.26
+CELL         4         15        92.02%    1.66    168.9    33.22   91.79%    1.70    174.8    33.69
+CELL         5         0         91.64%    1.74    177.2    33.34   91.44%    1.78    182.5    34.73
+CELL         5         8         91.88%    1.69    172.2    33.65   91.48%    1.77    181.5    34.44
+CELL         5         15        91.95%    1.67    170.9    32.76   91.67%    1.73    177.7    32.86
+CELL_OCTANT  -2        0         90.14%    2.05    206.3    33.08   89.45%    2.19    223.7    34.81
+CELL_OCTANT  -2        8         89.99%    2.08    209.8    33.94   89.35%    2.21    225.9    34.76
+CELL_OCTANT  -2        15        90.06%    2.06    208.1    33.53   89.56%    2.17    220.8    34.86
+CELL_OCTANT  -1        0         90.11%    2.05    207.9    34.24   89.37%    2.21    226.0    34.82
+CELL_OCTANT  -1        8         90.24%    2.03    204.1    32.66   89.72%    2.14    217.5    32.64
+CELL_OCTANT  -1        15        90.24%    2.03    204.6    33.25   89.58%    2.16    220.3    33.77
+CELL_OCTANT  0         0         90.04%    2.07    209.5    33.66   89.86%    2.11    214.5    35.18
+CELL_OCTANT  0         8         90.17%    2.04    206.4    32.98   89.93%    2.09    212.9    34.21
+CELL_OCTANT  0         15        90.48%    1.98    199.5    33.65   90.03%    2.07    211.0    34.44
+CELL_OCTANT  1         0         90.17%    2.04    206.9    33.18   89.69%    2.14    218.9    34.32
+CELL_OCTANT  1         8         90.22%    2.03    205.5    33.35   89.77%    2.12    216.7    33.35
+CELL_OCTANT  1         15        90.44%    1.99    200.3    33.70   89.93%    2.09    213.5    33.59
+CELL_OCTANT  2         0         90.37%    2.00    202.4    33.84   89.86%    2.11    214.8    34.65
+CELL_OCTANT  2         8         90.41%    1.99    201.7    32.82   90.07%    2.06    210.4    34.30
+CELL_OCTANT  2         15        90.60%    1.95    196.6    33.59   89.99%    2.08    212.5    32.99
+CELL_OCTANT  3         0         90.24%    2.03    205.0    33.58   89.80%    2.12    217.0    34.30
+CELL_OCTANT  3         8         90.45%    1.98    200.4    33.46   89.87%    2.10    215.5    33.87
+CELL_OCTANT  3         15        90.38%    2.00    201.9    33.57   89.91%    2.10    214.1    34.41
+CELL_OCTANT  4         0         90.24%    2.03    204.9    33.57   89.86%    2.11    214.7    34.85
+CELL_OCTANT  4         8         90.29%    2.02    204.3    33.60   89.92%    2.09    213.9    33.56
+CELL_OCTANT  4         15        90.69%    1.93    194.5    33.65   89.89%    2.10    215.1    33.39
+CELL_OCTANT  5         0         90.23%    2.03    205.7    33.61   89.83%    2.11    216.8    33.99
+CELL_OCTANT  5         8         90.41%    1.99    201.0    33.55   89.95%    2.09    213.1    34.12
+CELL_OCTANT  5         15        90.45%    1.98    200.0    33.39   89.97%    2.08    212.5    33.93
+===========  ========  ========  ========  ======  =======  ======  ========  ======  =======  ======
+
+On bench every binned row stays within 4.2% below and 0.4% above the
+1,416.0 bytes a ray of OFF, and its rays per 1,000 cycles stay between
+17.2 and 18.8 against 18.00, with no trend by mode, cell size or skip.
+
+On bench_bounce no mode beats OFF. OFF reads 1.56 lines and 159.5 bytes a
+ray. The CELL rows read 5.9% to 21.6% more bytes and the CELL_OCTANT rows
+21.9% to 41.7% more, at either depth. Their rays per 1,000 cycles scatter
+between 32.6 and 35.3 around 33.46 without a trend. This set reads about 5
+of the 32 bytes a cycle that the bus carries, so fewer reads would not
+raise its rate much in any case.
+
+We read the loss as follows. The warps of bench_bounce arrive whole, and
+with OFF every warp is released in one turn of 32 rays that starts on an
+epoch boundary. With a key, warps of several patches share a bin, a turn
+ends at an empty bin after fewer than 32 rays (23.8 rays a turn in the
+chosen row below, against 32.0 with OFF), and from then on the turns end on
+epoch boundaries that no longer fall between warps. A warp is then released
+in pieces some turns apart, and a later piece reads its patch's lines
+again. The octant key also cuts every warp by direction, and 512 entries
+put more warps into each bin.
+
+We chose the binned row that reads least on bench_bounce and does not hurt
+bench:
+
+============  ===========  ===================================
+Register      Reset value  Setting
+============  ===========  ===================================
+BIN_CTRL      0x00000401   MODE = CELL, CELL_EXP = 4 (16 units)
+BIN_SKIP      0xF          BIN_SKIP = 15
+============  ===========  ===================================
+
+It reads 168.9 bytes a ray on bench_bounce (5.9% more than OFF, at 33.22
+rays per 1,000 cycles against 33.46) and 1,388.3 on bench (2.0% less than
+OFF, at 18.05 rays per 1,000 cycles against 18.00). The rows with CELL_EXP
+2 to 5 and BIN_SKIP 8 or 15 lie within 3.5% of it on both sets, less than
+the scatter between neighbouring rows, so the choice within that range is
+not significant. In the model the chosen row misses both bounce targets of
+``make test`` (fewer lines read a ray and more rays per 1,000 cycles for
+bench_bounce than for bench_bounce_off), and no row of the study meets the
+first.
+
+The buffer stays at 256 entries. With 512 entries every CELL and CELL_OCTANT
+row reads more on bench_bounce than with 256, and on bench the second half
+saves at most 1.9% of the bytes a ray of OFF, which does not pay for its
+area of about 95 kbit.
+
 
 Testbench cover points
 ----------------------
@@ -666,6 +1051,32 @@ error beat on a motion record read     ``cg_motion.cp_event.read_error``        
 The same monitor fails the case when a motion record read is not a
 four-beat read of a whole line, or a record half read not a two-beat read.
 
+Bin buffer
+~~~~~~~~~~
+
+``cg_bin.cp_event`` is sampled by the testbench at the APB transfers and
+resets named below. A register write counts as under traffic when a ray is
+in flight at its completion.
+
+==========================================  ===============================================  ===================
+Event                                       Cover point                                      Case
+==========================================  ===============================================  ===================
+STATUS shows 256 entries while              ``cg_bin.cp_event.buffer_full``                  bin_backpressure
+``ray_ready`` is low
+BIN_CTRL written under traffic              ``cg_bin.cp_event.ctrl_write``                   bin_writes
+BIN_SKIP written under traffic              ``cg_bin.cp_event.skip_write``                   bin_writes
+MODE OFF written under traffic              ``cg_bin.cp_event.mode_off``                     bin_writes
+MODE CELL written under traffic             ``cg_bin.cp_event.mode_cell``                    bin_writes
+MODE CELL_OCTANT written under traffic      ``cg_bin.cp_event.mode_cell_octant``             bin_writes
+reserved MODE 3 written under traffic       ``cg_bin.cp_event.mode_reserved``                bin_writes
+BIN_SKIP 0 written under traffic            ``cg_bin.cp_event.skip_zero``                    bin_writes
+BIN_SKIP 15 written under traffic           ``cg_bin.cp_event.skip_max``                     bin_writes
+window write refused in the cycle after     ``cg_bin.cp_event.window_refused``               window_after_accept
+an acceptance
+reset after a STATUS read with rays in      ``cg_bin.cp_event.reset_with_entries``           bin_reset_traffic
+the bin buffer
+==========================================  ===============================================  ===================
+
 Design cover points
 -------------------
 
@@ -697,12 +1108,15 @@ The scheduler unit test runs ``xrt_sched`` alone at 4, 16 and 256 slots. Its
 reference of the age order numbers every ray's class without wrapping,
 moves the class given to new rays on after every epoch of rays that take a
 slot, and moves the rays of the reused class into the next one when it does.
-Every age pick is checked against that reference. No ray of an older class
-that was ready before the pick may be passed over, and within a class the
-pick must be the slot that the rotation of the interface specification
-chooses. The wait of every ray from its push to its pick is checked in picks
-against the bounds of the interface specification (section Where requests
-meet), for express and age rays alike.
+Every age pick of the phases that keep ``pick_ready`` high, where the issue
+cycle of each pick is known, is checked against that reference with the
+classes as they stood in its issue cycle, so a merge between the issue and
+the pick at the port hides nothing. No ray of an older class that was ready
+before the pick may be passed over, and within a class the pick must be the
+slot that the rotation of the interface specification chooses. The wait of
+every ray from its push to its pick is checked in picks against the bounds
+of the interface specification (section Where requests meet), for express
+and age rays alike.
 
 Besides random traffic with and without backpressure, the express order and
 the starvation turns, the test has these phases for the age classes:
@@ -714,6 +1128,15 @@ the starvation turns, the test has these phases for the age classes:
 - The epoch moves on in the cycle of an age pick of the class that it
   reuses. In further runs the merge meets a starvation turn for a merged
   slot, the free of a merged slot and the push of a new ray.
+- Three rays hold the oldest, the second-oldest and the current class when
+  a new ray turns the wheel, and the age pick issued in the cycle of the
+  merge takes, run by run, the oldest class while the second-oldest also has
+  a candidate (an express push in the cycle before holds the age pick
+  back), the second-oldest class while a ray of the oldest class has just
+  become ready, the current class, and the second-oldest class while the
+  oldest class has no ready ray. Each run is repeated with the merge moved
+  across the picks and the starvation period, and the phase fails unless
+  the reference sees each of the four picks.
 
 The module's own assertions run in every phase:
 
@@ -725,7 +1148,96 @@ The module's own assertions run in every phase:
 - each candidate register names a ready slot of its own class
   (``cand_in_class``), and no two registers name the same slot
 
+The testbench also asserts the invariants of the scheduler's merge proofs
+(see Proofs, section Scheduler), with its slot model and reference epochs
+in place of the proof's shadow:
+
+- the epoch, the class of every live slot and the live count of every class
+  follow the reference epochs (``a_proof_classes``)
+- a queued slot is held in one place at most, among the ready set, the
+  express FIFO, the express order, the RAM read, the spare and the output
+  register, and a slot held there is queued (``a_proof_places``)
+- the pointers of both express FIFOs agree with their counts
+  (``a_proof_fifos``)
+- a slot ready for two cycles has a candidate in its class, unless a
+  starvation turn claims it (``a_proof_candidates``)
+
 The test must hit the three merge cover points below.
+
+Bin buffer unit test
+--------------------
+
+The bin buffer unit test (``make test-bin``) runs ``xrt_bin`` alone in four
+builds: the default configuration (256 entries, 64 bins, 32 rays an epoch),
+the small configuration at 8 and at 4 bins (16 entries, 4 rays an epoch),
+and the proof size of 4 entries and 4 bins. Every run starts from random
+register contents. The testbench plays the caller: it offers a ray only
+while fewer rays are claimed than the buffer has entries, and it drives
+``slot_ready`` itself.
+
+Its reference is a cycle model of the release rule of the interface
+specification (section Ray binning) with its own key. For every cycle it
+predicts whether a release is claimed, and which ray leaves on ``out_entry``
+two cycles later, or one cycle later after a bypass. Rays are told apart by
+their tags. Every claim, every ``out_valid`` and every released entry is
+compared with the model, and a ledger of the tags checks from the ports alone
+that no ray leaves twice and that every ray leaves before the buffer drains.
+``perf_written`` must pulse once for every ray written into the buffer and
+never for a bypassed one, and ``perf_turn`` once for every turn, each in the
+cycle of its event or the next one. On every turn start the model checks the
+bound in turns. A bin that holds a ray is passed over at most
+BIN_SKIP + BINS - 1 times, and a ray that is p-th in its bin when written
+leaves within p turns of its bin and p x (BIN_SKIP + BINS) turns in all,
+with BIN_SKIP the largest value written over that time. The model's key is checked against
+hand-computed cells before the run.
+
+Each phase starts from reset and ends by draining the buffer:
+
+==========================  ===========================================================
+Phase                       Content
+==========================  ===========================================================
+key                         one ray in every bin, then rays with corner origins (+0, -0,
+                            subnormals, the largest finite value, values just below 0
+                            and below a multiple of the cell, exact multiples, every
+                            residue) and direction signs including -0, released round
+                            robin so that the order shows each ray's bin, for every
+                            MODE (3 included) at CELL_EXP -128, -127, -1, 0, 1, 2, 126,
+                            127 and six random values
+fifo order                  rays of three bins interleaved, slots free 35% of cycles
+turn end                    a turn that empties its bin, and turns that end at the
+                            epoch boundary with one to three bypassed rays in the count
+fullest first               uneven bin counts with ties, BIN_SKIP 15
+skip override               one large bin and single rays in other bins, BIN_SKIP 1 to
+                            3, with more rays for the large bin while they drain
+skip 0 and 15               round robin, and bins passed over 15 times
+append in last release      a ray written into the turn's bin in the cycle of the
+                            release of its last ray
+consecutive releases        single-ray bins with a ray offered to the turn's bin in
+                            every cycle, so releases run back to back
+register writes             MODE, CELL_EXP and BIN_SKIP written in 5% of cycles, also
+                            during turns
+full buffer                 every entry held while the caller waits to offer
+empty buffer                bypass with a free slot, a write with none, and the bypass
+                            refused in the cycle after a buffered claim
+bound in turns              one large bin kept full against single rays in other bins,
+                            BIN_SKIP 15 and 7, slots always free or two slots in all
+slot patterns               slots always free, free 40% of cycles, long stretches
+                            without a slot, one slot at a time, four slots
+reset under traffic         reset while a turn runs and rays are held, then a ray and a
+                            free slot in the first cycle after reset
+random                      40 phases (12 at the default size) of random registers,
+                            origins, offer rates, slot patterns and resets
+==========================  ===========================================================
+
+Each directed phase must reach the events it is written for, which the model
+counts (a bypass refused after a claim, a turn end at the epoch boundary
+with a bypassed ray in the count, an override that passes the fullest bin,
+a full buffer and so on), and fails otherwise. The proof size and the
+default size also run in the four-state simulator, where the buffer RAM
+starts unknown, so a read of a word that was never written shows on the
+output. The test also runs the proof harness (see Proofs, section Bin
+buffer) on random stimulus there, where its properties are concurrent
+assertions.
 
 Coverage
 --------
@@ -791,6 +1303,14 @@ Cover point                         Module            Event
                                                       classes
 ``c_age_merge_pick``                xrt_sched         merge in the cycle of an age pick of the merged
                                                       class
+``c_bin_epoch_end``                 xrt_bin           turn ends at the epoch boundary with rays left
+                                                      in its bin
+``c_bin_empty_end``                 xrt_bin           turn ends at an empty bin before the boundary
+``c_bin_skip_override``             xrt_bin           skip override names another bin than the
+                                                      fullest
+``c_bin_full``                      xrt_bin           every buffer entry holds a ray
+``c_bin_bypass``                    xrt_bin           ray released at once from an empty buffer
+``c_bin_mode_mid_turn``             xrt_bin           MODE changes while a turn is in progress
 ``c_fill_waits_for_b``              xrt_stack_slots   fill waits for its spill's write response
 ``c_spill_during_fill``             xrt_stack         spill and fill of one ray in flight together
 ``c_refill_dropped``                xrt_stack         background refill dropped at its landing
@@ -893,3 +1413,23 @@ Line                  Reason
 The default arm of traversal control's action case is no longer excluded,
 because the instrumented runs of release 1.1 reach it. We have not traced
 which cycles do.
+
+Mutants
+-------
+
+``make mutants`` applies each row of the mutant table to a copy of the tree
+and runs the row's test there, which must then fail. A row whose line can no
+longer be found in its file is not a kill, so such a row leaves the table,
+and its reason is kept here. New draws take ids after the highest one, so an
+id is never used twice.
+
+=====  ==============================================================
+Row    Reason it left the table
+=====  ==============================================================
+m08    Its line, the acceptance condition of intake, is gone. Intake
+       now accepts while a bin buffer entry is unclaimed, and a slot is
+       claimed when the buffer releases the ray.
+m57    Its file, the directed XF adder, is gone. ``xrt_xf_add`` takes
+       the rounding as a parameter, and the rotation front end's
+       directed sums and the directed-add test instantiate it.
+=====  ==============================================================
