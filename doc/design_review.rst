@@ -264,7 +264,7 @@ runs that cover them.
        before the RTL (23.6 against 18.0 rays per 1,000 cycles), and
        ``make test`` runs the benchmark in both formats (cases ``bench`` and
        ``bench_wide``) with the target ``wide_rays_per_kcycle``. The figures
-       are in the README.
+       are in the performance notes.
    * - With seven pushes a ring entry of the stack chooses among eight
        sources instead of four, one more mux level on the event stage that
        is already the worst path of the top, and the stack protocol model
@@ -290,7 +290,7 @@ runs that cover them.
        estimate at 209,553 cells (2.3 times release 1.0), the latency grew
        from 13 to 16 cycles, and the result FIFO of 36 entries sits in
        register file tiles of traversal control. ``make pnr-unit
-       PNR_UNIT=xrt_box`` routes and meets at both corners (README).
+       PNR_UNIT=xrt_box`` routes and meets at both corners (layout notes).
    * - An FP32 node of release 1.0 at line 0x2800_0000 (80 GB) decodes as
        a wide node at line 0x0800_0000 (16 GB), an in-window read of an
        unrelated line.
@@ -428,7 +428,7 @@ test.
      - medium
      - The merge of the reused class and the round-robin pointer above.
      - ``make test``: case ``bench`` (visits a cycle and the wait from ready
-       to pick before and after, README Measured results)
+       to pick before and after, release notes of release 1.3)
    * - A rotation of 45 degrees about z and a direction whose rotated
        component is exactly zero in exact arithmetic but not after rounding.
        A single reciprocal of the rounded component gives a finite exit from

@@ -14,7 +14,7 @@ concurrent assertions at the end of each unit, where they run in every
 simulation with assertions on.
 
 ``make formal`` runs every task of the table below, four at a time and the
-longest first, each with a limit of 1,200 s. The return unit's progress task
+longest first, each with a limit of 1,800 s. The return unit's progress task
 takes about 340 s on a quiet machine and more than 600 s beside the other
 checks of ``make ci``. A task passes only when the engine proves every assertion
 (to the stated depth for a bounded task), or reaches every cover point in a
@@ -847,10 +847,12 @@ Mutant equivalence
 ``make mutants`` accepts a waiver that claims a mutant unobservable only
 when eqy proves the mutated copy equal to the original RTL in the same run,
 comparing the unit from its ports (``dv/mutants/prove_equivalent.sh`` with
-the configuration in ``dv/mutants/eqy``). No row of the mutant table is
-waived. Two mutants are killed by directed checks:
+the configuration in ``dv/mutants/eqy``). One row (m42) is waived with its
+reason in ``dv/mutants/waived.tsv``. Two mutants were killed by directed
+checks:
 
-- The wide subtract's carry mutant (m23) differs in a subtraction whose far
+- The wide subtract's carry mutant (m23, whose line has since left the wide
+  subtract, so the row left the table) differed in a subtraction whose far
   sum loses its leading bit while bits remain below the low rounding
   position. The operands p = 0x076DC00000000001 and q = 0x0774801000000000
   give 0x800003F5 against 0x800003F4 from the reference. The wide subtract
