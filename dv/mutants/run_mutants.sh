@@ -21,7 +21,7 @@ export CCACHE_DIR=${CCACHE_DIR:-$root/$work/ccache}
 # The first row of each test fills the cache for the other rows of that test,
 # which queue behind the first row of every test. Tests whose build
 # or run is long go first, in this order, and the others follow in table order.
-long_tests="test-stack test-box test-sched test-trav test-intake test-fetch test-xform test-tri"
+long_tests="test-stack test-bin test-box test-intake test-sched test-trav test-fetch test-xform test-tri"
 
 run_one() {
   local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
