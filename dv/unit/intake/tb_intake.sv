@@ -343,6 +343,13 @@ module tb_intake #(
     return -1;
   endfunction
 
+  // Slot, root, flags and interval of the new ray against ray id
+  function automatic bit new_fields_match(int id, slot_t slot);
+    return new_ray.slot === slot && new_ray.root === ray_root(id) &&
+        new_ray.flags === ray_flags_t'(ray_flags(id)) && new_ray.tmin === ray_tmin(id) &&
+        new_ray.tmax === ray_tmax(id);
+  endfunction
+
   // The new ray names the ray of the oldest unmatched world record.
   task automatic check_new_by_tag();
     int index;
@@ -373,15 +380,7 @@ module tb_intake #(
       return;
     end
     check_record(id, rec, times, ok);
-    if (new_ray.slot !== slot || new_ray.root !== ray_root(
-            id
-        ) || new_ray.flags !== ray_flags_t'(ray_flags(
-            id
-        )) || new_ray.tmin !== ray_tmin(
-            id
-        ) || new_ray.tmax !== ray_tmax(
-            id
-        )) begin
+    if (!new_fields_match(id, slot)) begin
       fail($sformatf(
            "new ray %0d: slot %0d, expected slot %0d, or root, flags or interval differ",
            id,
@@ -408,17 +407,7 @@ module tb_intake #(
     end
     id   = new_ids.pop_front();
     slot = new_slots.pop_front();
-    if (new_ray.slot !== slot || new_ray.tag !== tag_t'(ray_tag(
-            id
-        )) || new_ray.root !== ray_root(
-            id
-        ) || new_ray.flags !== ray_flags_t'(ray_flags(
-            id
-        )) || new_ray.tmin !== ray_tmin(
-            id
-        ) || new_ray.tmax !== ray_tmax(
-            id
-        )) begin
+    if (new_ray.tag !== tag_t'(ray_tag(id)) || !new_fields_match(id, slot)) begin
       fail($sformatf(
            "new ray %0d: slot %0d tag %h, expected slot %0d tag %h",
            id,
