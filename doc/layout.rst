@@ -155,25 +155,26 @@ issues list the figures.
 
 
 Every figure is from ``make pnr-unit PNR_UNIT=unit``, and ``make pnr`` runs
-all twelve. Three units were laid out on the release 1.4 RTL: xrt_intake
-(bin buffer in 12 fakeregfile_128x64 tiles), xrt_ctrl (bin registers and
-counters, VERSION) and xrt_box (one XF adder for the nearest and directed
-sums, hold repaired to 6 ps). Four keep their layouts of the release 1.3
-RTL: xrt_sched (age rule), xrt_fetch and xrt_trav (box result FIFO of 52
-entries and the ray direction to the box pipe), and xrt_tri (stage
-parameter of its FP adder). The fetch layout ran before a last change of the
-assertions of four FP blocks of the box pipe, which synthesis does not read,
-and the triangle and scheduler layouts ran before the box pipe and its
-result FIFO changed, which those units do not read. The triangle tester
-takes the XF adder at nearest rounding, whose logic the release 1.4 merge of
-the two adders left as it was. xrt_raystore, xrt_return, xrt_stack and
-xrt_xform keep their release 1.2 layouts and xrt_mem_port its release 1.0
-layout, because neither their RTL nor the types and sizes they use changed
-since. Cell counts are those of the routed netlist, hold buffers included,
-and no pin of any unit is past its maximum slew, capacitance or fanout. The BC figures are the same when each routed unit is
-timed on the kit's own FF files. The equivalence checker compares each
-routed netlist with its RTL from one reset cycle, with every read of the
-reference defined and the RAM macros compared at their pins.
+all twelve. Four units were laid out on the release 1.4 RTL: xrt_intake (bin
+buffer in 12 fakeregfile_128x64 tiles), xrt_ctrl (bin registers and
+counters, VERSION), xrt_box (one XF adder for the nearest and directed sums,
+hold repaired to 6 ps) and xrt_tri, whose testers take that adder at nearest
+rounding. The triangle layout came out cell for cell as on release 1.3, with
+the same slacks, as expected from logic that the merge left as it was. Three
+keep their layouts of the release 1.3 RTL: xrt_sched (age rule), xrt_fetch
+and xrt_trav (box result FIFO of 52 entries and the ray direction to the box
+pipe). The fetch layout ran before a last change of the assertions of four
+FP blocks of the box pipe, which synthesis does not read, and the scheduler
+layout ran before the box pipe and its result FIFO changed, which that unit
+does not read. xrt_raystore, xrt_return, xrt_stack and xrt_xform keep their
+release 1.2 layouts and xrt_mem_port its release 1.0 layout, because neither
+their RTL nor the types and sizes they use changed since. Cell counts are
+those of the routed netlist, hold buffers included, and no pin of any unit
+is past its maximum slew, capacitance or fanout. The BC figures are the same
+when each routed unit is timed on the kit's own FF files. The equivalence
+checker compares each routed netlist with its RTL from one reset cycle, with
+every read of the reference defined and the RAM macros compared at their
+pins.
 
 The register files and RAM tiles have every signal pin on one vertical edge,
 on M4, with the macro's own supply pins 24 nm inside. Placed by the macro
