@@ -31,6 +31,9 @@ BIN_FV_SEEDS := 1 2
 
 UNIT_TESTS += test-bin
 
+# With FAIL_FAST set the target stops at its first failing run (the mutant runs)
+FAIL_FAST ?=
+
 $(BIN_BUILD)/%/Vtb_bin: $(BIN_TB) $(filter %.sv,$(BIN_RTL))
 	mkdir -p $(@D)
 	$(VERILATOR) $(BIN_VFLAGS) $(BIN_DEFINES_$*) -Mdir $(@D) -o Vtb_bin $(BIN_RTL) $(BIN_TB)
@@ -43,19 +46,19 @@ test-bin: $(foreach size,$(BIN_SIZES),$(BIN_BUILD)/$(size)/Vtb_bin)
 	  if $(BIN_BUILD)/$(size)/Vtb_bin +verilator+seed+$$s +verilator+rand+reset+2 \
 	    $(call cov_file,bin_$(size)_$$s) > $$log 2>&1 && grep -q '^PASS tb_bin' $$log; \
 	  then echo "bin $(size) seed $$s: pass"; \
-	  else echo "bin $(size) seed $$s: FAIL, see $$log"; grep -m 20 -A 30 ERROR $$log; fail=1; fi; \
+	  else echo "bin $(size) seed $$s: FAIL, see $$log"; grep -m 20 -A 30 ERROR $$log; fail=1; [ -z "$(FAIL_FAST)" ] || exit 1; fi; \
 	done;) \
 	$(foreach size,$(BIN_FOUR_STATE_SIZES), \
 	  log=$(BIN_BUILD)/four_state_$(size).log; \
 	  if $(FOUR_STATE_SIM) $(BIN_BUILD)/four_state tb_bin 1 $(BIN_DEFINES_$(size)) $(BIN_RTL) $(BIN_TB) \
 	    > $$log 2>&1 && grep -q '^PASS tb_bin' $$log; \
 	  then echo "bin four-state $(size) seed 1: pass"; \
-	  else echo "bin four-state $(size) seed 1: FAIL, see $$log"; fail=1; fi;) \
+	  else echo "bin four-state $(size) seed 1: FAIL, see $$log"; fail=1; [ -z "$(FAIL_FAST)" ] || exit 1; fi;) \
 	$(foreach set,$(BIN_FV_SETS),for s in $(BIN_FV_SEEDS); do \
 	  log=$(BIN_BUILD)/four_state_$(set)_$$s.log; \
 	  if $(FOUR_STATE_SIM) $(BIN_BUILD)/four_state tb_fv_bin $$s $(BIN_FV_DEFINES_$(set)) $(BIN_FV_SOURCES) \
 	    > $$log 2>&1 && grep -q '^PASS tb_fv_bin' $$log; \
 	  then echo "bin harness four-state $(set) seed $$s: pass"; \
-	  else echo "bin harness four-state $(set) seed $$s: FAIL, see $$log"; fail=1; fi; \
+	  else echo "bin harness four-state $(set) seed $$s: FAIL, see $$log"; fail=1; [ -z "$(FAIL_FAST)" ] || exit 1; fi; \
 	done;) \
 	exit $$fail
