@@ -64,9 +64,12 @@ endif
 
 # CI
 # The checks run side by side under one job limit, each into its own log, and
-# the logs are shown whole once all have finished. The coverage check runs
-# every test, and it starts first because it takes longest.
+# the logs are shown whole once all have finished. The top-level build and
+# cases of the coverage check are the longest chain, so coverage starts first,
+# and the proofs and mutants run at a lower priority on the cores that it
+# leaves idle.
 CI_CHECKS := lint elab coverage formal mutants
+CI_LOW_PRIORITY := formal mutants
 CI_LOGS := $(BUILD)/ci
 ci:
 	@rm -rf $(CI_LOGS); mkdir -p $(CI_LOGS)
@@ -83,10 +86,11 @@ ci:
 
 # One target into its own log, with its exit code and run time in NAME.rc
 define logged_run
-@start=$$(date +%s); $(MAKE) --no-print-directory $* > $(@D)/$*.log 2>&1; \
+@start=$$(date +%s); $(PRIORITY) $(MAKE) --no-print-directory $* > $(@D)/$*.log 2>&1; \
 echo "$$? $$(($$(date +%s) - start))" > $@
 endef
 
+$(CI_LOGS)/%.rc: PRIORITY = $(if $(filter $*,$(CI_LOW_PRIORITY)),nice -n 10)
 $(CI_LOGS)/%.rc:
 	$(logged_run)
 
@@ -99,11 +103,14 @@ lint:
 # The tests run side by side, each into its own log, and every test runs even
 # after a failure. The logs are printed in the order of the lists, and the last
 # line counts the tests. The top-level tests start first because their build
-# takes longest.
+# takes longest, and the longest unit tests follow, so that every unit test
+# has ended and left its job slot to the cases soon after that build.
 TEST_LOGS := $(BUILD)/tests
+TEST_FIRST := test-stack test-sched test-box test-bin test-fp test-intake test-trav
+TEST_ORDER = $(TOP_TESTS) $(filter $(UNIT_TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(UNIT_TESTS))
 test:
 	@rm -rf $(TEST_LOGS); mkdir -p $(TEST_LOGS)
-	@$(MAKE) --no-print-directory $(PARALLEL) $(addprefix $(TEST_LOGS)/,$(addsuffix .rc,$(TOP_TESTS) $(UNIT_TESTS)))
+	@$(MAKE) --no-print-directory $(PARALLEL) $(addprefix $(TEST_LOGS)/,$(addsuffix .rc,$(TEST_ORDER)))
 	@pass=0; fail=0; failed=""; \
 	for t in $(UNIT_TESTS) $(TOP_TESTS); do \
 	  echo "---- $$t ($$(cut -d' ' -f2 $(TEST_LOGS)/$$t.rc 2>/dev/null) s)"; \
