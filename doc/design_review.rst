@@ -364,6 +364,9 @@ two changed the plan and the third needs no change, and each has its run.
        happen); case ``motion_latency``, whose four-beat records make the
        collision likelier.
 
+Oriented boxes for thin geometry
+--------------------------------
+
 The plan of oriented boxes for thin geometry, with the scheduler's merge of
 age classes that fixes the benchmark's drain, was reviewed the same way
 before its RTL, by a reader who had no part in it. Three faults were found
@@ -440,6 +443,26 @@ test.
        a nonzero rounding of a zero component, thin slabs far along the
        ray, zero slopes of each sign) and the float64 check on every
        oriented child; ``make ref-test``: the model's directed checks
+
+Ray coherence binning
+---------------------
+
+The plan of ray coherence binning was reviewed the same way before its RTL,
+by a reader who had no part in it, over the new section and where it meets
+the scheduler, intake and control. Seven faults were found, and each changed
+the plan. The same reading found no fault in the buffer's area in twelve
+register-file tiles, the release loop and the 64-way maximum at 384 MHz, the
+malformed mix, back-pressure with a full buffer, reset with rays buffered,
+mode writes under traffic, and the age-class merge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - A bounce warp's 32 rays start on one patch and walk the same lower
        TLAS path, record and BLAS path. A cosine hemisphere covers four to
        seven octants, so a key by direction octant cuts the warp into
