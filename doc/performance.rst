@@ -354,5 +354,177 @@ The RTL confirms the model (``make test``):
      - 92.84%
 
 On the benchmark binning reads 2.4% fewer bytes a ray and still runs 1%
-slower, for a reason we have not analysed. Both stay above the target of 0.8
+slower, for the reason given below. Both stay above the target of 0.8
 node visits a cycle (0.831 and 0.840).
+
+The end of the binned run
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Binning loses its time in the drain at the end of the run. While the unit is
+full it runs faster than binning off. We counted slot use, releases and the
+times of every ray with a probe build by hand, not in the tree, whose cycle,
+visit and read counts match the plain build of ``make test``. The probe
+counts cycles from reset, so its cycle numbers run about 130 above the
+testbench's count from the first request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure (probe, unless marked)
+     - ``bench``
+     - ``bench_off``
+   * - mean slots in use in the fill, cycles 0 to 10,000
+     - 247.6
+     - 248.7
+   * - turns in the fill
+     - 94
+     - 11
+   * - mean slots in use while full, cycles 10,000 to 190,000
+     - 255.7
+     - 255.7
+   * - visits per cycle while full
+     - 0.922
+     - 0.915
+   * - rays released per 1,000 cycles while full
+     - 19.57
+     - 19.43
+   * - bytes read per cycle while full
+     - 26.48
+     - 26.99
+   * - last release from the buffer, cycle
+     - 202,838
+     - 203,435
+   * - drain from the last release to the last response, cycles
+     - 31,050
+     - 28,087
+   * - rays in slots 5,000, 10,000 and 20,000 cycles into the drain
+     - 150, 67, 7
+     - 169, 77, 11
+   * - end of the run (``make test``), cycles
+     - 233,764
+     - 231,392
+
+The binned run releases its last ray 597 cycles earlier and ends 2,372
+cycles later. The end of ``bench`` is set by one ray of 124 visits, 60 of
+them lookups that missed, which holds its slot for 31,523 cycles. It waits
+16,300 cycles in bin 5 and takes its slot at cycle 202,367. With binning off
+the same ray takes its slot 2,311 cycles earlier, holds it 383 cycles less
+and ends 328 cycles before the last ray of that run.
+
+Binning spreads the wait in the buffer. The mean wait from acceptance to
+slot is the same (12,218 cycles binned, 12,262 off), but the 99th percentile
+is 57,317 cycles against 15,747 and the maximum 66,762 against 17,244. The
+last 256 releases of ``bench`` were accepted from cycle 140,240 on, those of
+``bench_off`` from 177,108 on, so which long ray reaches a slot late is a
+matter of the bin order. On this scene the bin order also tilts that chance.
+The scene spans about 96 units in x and y, so cells of 16 units
+(CELL_EXP = 4) give six cells an axis, and the key's two low bits put cells
+0 and 4, and 1 and 5, into one value. The 8 bins that take four cells each
+hold 1,712 of the 4,096 rays. Their cells include those at the scene's
+edges, and their rays are longer (49.2 visits a ray against 46.2, and 7.0%
+of them with 100 visits or more against 4.4%). With BIN_SKIP = 15 and 32
+bins in use, 441 of the 492 turns go to an overdue bin (348 of 363 while the
+unit is full), so the turns are shared almost evenly (17.1 a bin against
+14.8) and these bins carry a backlog. Bin 5 held 35 of the 57 rays left in
+the buffer at cycle 200,000, and the waits in the 8 bins average 15,162
+cycles against 10,114 in the others.
+
+We checked this on three more scene seeds (11, 12 and 13, case files copied
+by hand) and at other cell sizes, with the probe build. Binning at the reset
+values ran slower in each of the four seeds, and in each the ray that ended
+the run came from one of the 8 large bins. At CELL_EXP = 3 and 5, where the
+cells divide the scene nearly evenly, the end moves by up to 2.2% either
+way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed, setting
+     - cycles, binned
+     - cycles, off
+     - binned against off
+     - drain, binned against off
+     - visits per cycle while full, binned and off
+   * - 2024 (``bench``), CELL_EXP 4
+     - 233,764
+     - 231,392
+     - +1.03%
+     - +2,963
+     - 0.922, 0.915
+   * - 11, CELL_EXP 4
+     - 236,311
+     - 236,189
+     - +0.05%
+     - +2,404
+     - 0.924, 0.919
+   * - 12, CELL_EXP 4
+     - 237,754
+     - 235,439
+     - +0.98%
+     - +2,243
+     - 0.923, 0.921
+   * - 13, CELL_EXP 4
+     - 230,802
+     - 228,400
+     - +1.05%
+     - +3,207
+     - 0.921, 0.917
+   * - 2024, CELL_EXP 3
+     - 230,603
+     - 231,392
+     - -0.34%
+     - -356
+     - 0.920, 0.915
+   * - 2024, CELL_EXP 5
+     - 227,985
+     - 231,392
+     - -1.47%
+     - -2,036
+     - 0.924, 0.915
+   * - 12, CELL_EXP 3
+     - 240,593
+     - 235,439
+     - +2.19%
+     - +4,921
+     - 0.920, 0.921
+   * - 12, CELL_EXP 5
+     - 230,361
+     - 235,439
+     - -2.16%
+     - -4,191
+     - 0.926, 0.921
+
+The cache model spreads the waits in the same way. Under the policy of
+``make bin-study``, run by hand, bench waits at most 61,614 cycles at the
+reset values against 17,980 with OFF. The rays column of ``make bin-study``
+is taken over the whole run, drain included, and moves from 17.21 to 18.46
+across the CELL rows of bench with 256 entries. On seeds 11 to 13, also run
+by hand, binning at the reset values gave -5.7% to +3.2% against OFF. A
+single model run therefore cannot resolve a difference of 1%.
+
+The other candidates cost little or nothing:
+
+- Bypass. Two rays take it in each case, both at the start, so its two
+  cycles cost at most four (probe).
+- Slots left empty at turn changes and epoch ends. A slot is free with rays
+  waiting and no release in 92 cycles of ``bench`` and 11 of ``bench_off``,
+  85 and 9 of them in the fill. Empty slot-cycles with rays waiting add up
+  to 49,447 against 37,641, and the difference is what 46 cycles of the full
+  unit would hold (probe).
+- Rays of one bin contending for miss registers. Every miss register is busy
+  in 8,258 cycles of ``bench`` against 11,174, and 2,288 lookups go to the
+  overflow list against 3,054. Picks refused for a replay delivery are 8,190
+  against 7,970 (``make test``, READS lines).
+- Long and short rays in the age classes. The wait from ready to pick in
+  the age classes has a median of 6 cycles in both cases, a 99th percentile
+  of 1,222 against 1,217 and a maximum of 1,677 against 1,710 (``make
+  test``, WAITS lines). Rays hold their slots 74 to 128 cycles less on
+  average in ``bench`` than in ``bench_off``, whether they are released
+  early, in the middle or in the last 13,000 cycles of releases (probe).
+- Response back-pressure. Both cases hold ``resp_ready`` high, and no
+  response waited (probe).
+
+The slowdown is therefore a property of the benchmark's end rather than of
+the binned throughput. A single run's cycle count moves by about 2% with the
+order of the last releases, and on this scene the backlog of the large bins
+makes that order more likely to hold a long ray back.
