@@ -3260,8 +3260,125 @@ static void cell_origins(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_
   }
 }
 
+/* BIN ORDER ROUNDS */
+
+/* An origin component for the bin key tests: a value at or next to a cell
+   edge of 2^cell_exp, a signed zero, a subnormal, a huge value, or one drawn
+   inside cells -6 to 5. Every value is finite. */
+static float bin_origin(uint64_t *rng, int cell_exp, double edge_chance)
+{
+  static const uint32_t fixed[] = {
+      0x00000000u, 0x80000000u, 0x00000001u, 0x80000001u, 0x007FFFFFu, 0x807FFFFFu,
+      0x00800000u, 0x80800000u, 0x7F7FFFFFu, 0xFF7FFFFFu, 0x7F000000u, 0xFF000000u,
+      0x3F800000u, 0xBF800000u, 0x4B800001u, 0xCB800001u};
+  double cell_size = ldexp(1.0, cell_exp);
+  if (chance(rng, edge_chance)) {
+    int pick = (int)(xrt_rand(rng) % 24);
+    if (pick < 16)
+      return xrt_f32(fixed[pick]);
+
+    /* k cells from zero, exactly on the edge or one ulp below it */
+    double k = (double)((int)(xrt_rand(rng) % 9) - 4);
+    float edge = (float)(k * cell_size);
+    if (!isfinite(edge))
+      edge = k > 0 ? FLT_MAX : -FLT_MAX;
+    if (pick >= 20)
+      edge = nextafterf(edge, -INFINITY);
+    return isfinite(edge) ? edge : -FLT_MAX;
+  }
+  double cell = (double)((int)(xrt_rand(rng) % 12) - 6);
+  float value = (float)((cell + uniform(rng, 0.0, 1.0)) * cell_size);
+  return isfinite(value) ? value : (cell < 0 ? -FLT_MAX : FLT_MAX);
+}
+
+/* ray_kind = bin_order: bin_rounds rounds, each of 256 rays that take every
+   slot and hold it on a candidate, then bin_round_K_rays rays that wait in the
+   bin buffer (no more than 256 of them good), then bin_round_K_tail
+   malformed rays that wait for a free entry. Every good ray has a procedural root, so it answers with a candidate
+   as soon as it takes a slot and reads no memory. */
+static void bin_order_rays(xrt_rayset_t *set, const xrt_cfg_t *cfg)
+{
+  uint64_t rng = (uint64_t)xrt_cfg_num(cfg, "seed", 1) * 0x9FB21C651E98DF25ull + 5151;
+  int rounds = (int)xrt_cfg_num(cfg, "bin_rounds", 1);
+  int count = 0;
+  char key[32];
+  for (int round = 1; round <= rounds; round++) {
+    snprintf(key, sizeof key, "bin_round_%d_rays", round);
+    count += XRT_BIN_FILL + (int)xrt_cfg_num(cfg, key, 0);
+    snprintf(key, sizeof key, "bin_round_%d_tail", round);
+    count += (int)xrt_cfg_num(cfg, key, 0);
+  }
+  set->rays = calloc(count, sizeof *set->rays);
+  set->count = count;
+
+  int i = 0;
+  for (int round = 1; round <= rounds; round++) {
+    snprintf(key, sizeof key, "bin_round_%d_rays", round);
+    int tests = (int)xrt_cfg_num(cfg, key, 0);
+    snprintf(key, sizeof key, "bin_round_%d_tail", round);
+    int tail = (int)xrt_cfg_num(cfg, key, 0);
+    snprintf(key, sizeof key, "bin_round_%d_origin_exp", round);
+    int cell_exp = (int)xrt_cfg_num(cfg, key, 0);
+    snprintf(key, sizeof key, "bin_round_%d_edges", round);
+    double edges = xrt_cfg_num(cfg, key, 0.3);
+    snprintf(key, sizeof key, "bin_round_%d_repeat", round);
+    double repeat = xrt_cfg_num(cfg, key, 0);
+    snprintf(key, sizeof key, "bin_round_%d_malformed", round);
+    double malformed = xrt_cfg_num(cfg, key, 0);
+    int good = 0;
+    for (int k = 0; k < XRT_BIN_FILL + tests + tail; k++, i++) {
+      xrt_ray_t *ray = &set->rays[i];
+      ray->tag = (uint16_t)i;
+      ray->tlas_root = (2u << 30) | (uint32_t)i;
+      ray->tmax = INFINITY;
+      ray->mask = 0xFF;
+      ray->time = 0.5f;
+
+      /* the fill rays key to bin 63 in both cell modes, for every CELL_EXP */
+      if (k < XRT_BIN_FILL) {
+        for (int a = 0; a < 3; a++) {
+          ray->origin[a] = -xrt_f32(1);
+          ray->dir[a] = -1.0f;
+        }
+        continue;
+      }
+      if (k >= XRT_BIN_FILL + tests) {
+        ray->origin[xrt_rand(&rng) % 3] = NAN;
+        ray->dir[0] = 1.0f;
+        continue;
+      }
+
+      if (k > XRT_BIN_FILL && chance(&rng, repeat)) {
+        memcpy(ray->origin, ray[-1].origin, sizeof ray->origin);
+      } else {
+        for (int a = 0; a < 3; a++)
+          ray->origin[a] = bin_origin(&rng, cell_exp, edges);
+      }
+      for (int a = 0; a < 3; a++) {
+        float size = (float)uniform(&rng, 0.1, 1.0);
+        ray->dir[a] = chance(&rng, 0.15) ? 0.0f : size;
+        if (xrt_rand(&rng) & 1)
+          ray->dir[a] = -ray->dir[a];
+      }
+      if (ray->dir[0] == 0 && ray->dir[1] == 0 && ray->dir[2] == 0)
+        ray->dir[2] = xrt_bits(ray->dir[2]) >> 31 ? -1.0f : 1.0f;
+      if (chance(&rng, malformed))
+        malform(ray, &rng);
+
+      /* the buffer holds 256, so a round has no more good rays than that */
+      if (!xrt_intake_status(ray) && ++good > XRT_BIN_FILL)
+        ray->origin[0] = NAN;
+    }
+  }
+}
+
 void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t *cfg)
 {
+  if (!strcmp(xrt_cfg_str(cfg, "ray_kind", "random"), "bin_order")) {
+    bin_order_rays(set, cfg);
+    return;
+  }
+
   /* times come from their own stream, so the other draws of every ray
      stay as they were before rays had a time */
   uint64_t time_rng = (uint64_t)xrt_cfg_num(cfg, "seed", 1) * 0x8EBC6AF09C88C6E3ull + 31337;

@@ -75,6 +75,9 @@ double   xrt_unit(uint64_t *state);
 
 int  xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg);
 void xrt_scene_free(xrt_scene_t *scene);
+/* rays of a bin order round that take every slot */
+#define XRT_BIN_FILL 256
+
 void xrt_rays_build(xrt_rayset_t *rays, const xrt_scene_t *scene, const xrt_cfg_t *cfg);
 
 /* Line reader for the model over a scene */

@@ -69,6 +69,17 @@ module tb_top;
   import "DPI-C" function int unsigned tb_version();
   import "DPI-C" function int unsigned tb_bin_ctrl_reset();
   import "DPI-C" function int unsigned tb_bin_skip_reset();
+  import "DPI-C" function int tb_bin_round(int round, int part);
+  import "DPI-C" function int tb_ray_good(int index);
+  import "DPI-C" function void tb_order_reset();
+  import "DPI-C" function void tb_order_start(int skip_limit);
+  import "DPI-C" function void tb_order_skip(int skip_limit);
+  import "DPI-C" function int tb_order_entries();
+  import "DPI-C" function longint tb_order_turns();
+  import "DPI-C" function int tb_order_bin(int index);
+  import "DPI-C" function longint tb_order_rule(int kind);
+  import "DPI-C" function int tb_order_enter(int index);
+  import "DPI-C" function int tb_order_next();
 
   // REGISTER MAP
 
@@ -103,6 +114,7 @@ module tb_top;
   localparam logic [11:0] R_PERF_BIN_TURNS = 12'h0E4;
 
   localparam int BIN_DEPTH = 256;
+  localparam int BIN_FILL = 256;  // rays that take every slot in a bin order round
   localparam logic [31:0] BIN_CTRL_FIELDS = 32'h0000_FF03;
   localparam logic [31:0] STATUS_FIELDS = 32'h01FF_3FF1;
 
@@ -133,6 +145,10 @@ module tb_top;
     bit released;  // regular rays may go
     longint released_at;
     bit hold;  // regular rays wait for send_one
+    int ray_limit;  // regular rays below this index only
+    int spacing;  // cycles from one acceptance to the next ray
+    longint last_fire;
+    bit hold_case;  // answers to case rays wait in held until let_go
     bit send_one;
     bit valid;
     int index;
@@ -160,6 +176,7 @@ module tb_top;
       longint received;
     } resume_entry_t;
     resume_entry_t queue[$];
+    resume_entry_t held[int];
     bit resume_valid;
     resume_entry_t current;
     bit resp_ready;
@@ -170,6 +187,9 @@ module tb_top;
     function new(int rays);
       num_rays = rays;
       next_ray = 0;
+      ray_limit = rays;
+      spacing = 0;
+      last_fire = -1000;
       gap = tb_cfg("ray_gap", 0.0);
       ready_chance = tb_cfg("resp_ready", 1.0);
       delay_min = int'(tb_cfg("resume_delay_min", 0));
@@ -195,11 +215,25 @@ module tb_top;
       released = 0;
       send_one = 0;
       special_pending = -1;
+      held.delete();
+    endfunction
+
+    function automatic void let_go(int tag);
+      resume_entry_t entry;
+      entry = held[tag];
+      held.delete(tag);
+      entry.due = cycle;
+      insert(entry);
     endfunction
 
     function automatic void schedule(int tag, int handle, int cmd, int unsigned t);
       resume_entry_t entry;
       int span;
+      if (hold_case && tag < num_rays) begin
+        entry = '{due: 0, handle: handle, cmd: cmd, t: t, dup: 0, tag: tag, received: cycle};
+        held[tag] = entry;
+        return;
+      end
       span = delay_max > delay_min ? delay_max - delay_min : 0;
       entry.due = cycle + delay_min;
       if (span > 0) entry.due += longint'(tb_random(SHADER_STREAM) % span);
@@ -230,6 +264,7 @@ module tb_top;
         void'(tb_ray_accepted(index));
         if (trace) $display("%0d: ray %0d accepted", cycle, index);
         if (first_request < 0 && index < num_rays) first_request = cycle;
+        last_fire = cycle;
         valid = 0;
         if (index == special_pending) special_pending = -1;
         else next_ray++;
@@ -238,7 +273,8 @@ module tb_top;
         if (special_pending >= 0) begin
           valid = 1;
           index = special_pending;
-        end else if (released && next_ray < num_rays && (!hold || send_one)) begin
+        end else if (released && next_ray < num_rays && next_ray < ray_limit &&
+                     cycle >= last_fire + spacing && (!hold || send_one)) begin
           // A call inside the condition above can be evaluated even where the
           // condition is decided without it, which moves every later draw.
           bit gap_cycle;
@@ -628,7 +664,9 @@ module tb_top;
     OP_RESUME_INTAKE,
     OP_STATUS,
     OP_BIN_WRITE,
-    OP_TRIAL_REFUSED
+    OP_TRIAL_REFUSED,
+    OP_STATUS_EXPECT,
+    OP_STATUS_PROBE
   } op_kind_e;
 
   typedef struct {
@@ -876,6 +914,36 @@ module tb_top;
   longint final_wait_start = -1;
   longint memory_quiet_since = -1;
 
+  // bin order rounds
+  logic [3:0] bin_skip_now;
+  bit order_mode;
+  bit order_done;
+  bit order_reset_due;
+  bit order_probes;  // BIN_ENTRIES read next to an acceptance, at the pauses of a round
+  int probe_entries;  // rays in bins before the probe ray
+  int probe_reads[$];  // BIN_ENTRIES of the probe's reads
+  bit probe_late;  // the reads go out a cycle after the probe ray
+  bit probe_good;
+  int probe_pair;  // first read of an early tail probe above probe_entries, or -1
+  bit order_broken;  // a release differed from the model, later ones are not compared
+  int order_round;
+  int order_phase;
+  int order_steps;
+  int order_compared;  // releases compared with the model in the round
+  longint order_full_waits;  // cycles with 256 rays in bins, no slot free and a ray waiting
+  longint order_ready_checks;  // cycles in which ray_ready had to be high
+  int probes_done;
+  int order_good;  // good rays of the round accepted
+  int order_let_go;  // ray whose answer was let go in this step, or -1
+  bit order_final_seen, order_release_seen, order_expect_release;
+  bit order_write_done, order_drain_done;
+  longint order_at;
+  longint order_final_at;
+  longint order_ray_event;  // last acceptance or final response of a bad ray
+  int order_bad_open;  // bad rays of the round accepted without their final response
+  int holders[$];  // rays holding a slot on a held candidate, oldest first
+  bit order_seen[int];  // rays of the round seen taking a slot
+
   // window writes next to an acceptance
   bit window_trials;
   int trial_state;
@@ -953,10 +1021,12 @@ module tb_top;
       bin_ctrl_now = value;
     end
     tb_bin_ctrl_set(int'(bin_ctrl_now));
+    bin_skip_now = 4'(tb_bin_skip_reset());
     value = tb_bin_skip_value("bin");
     if (value >= 0) begin
       apb.push(OP_WRITE, R_BIN_SKIP, value);
       apb.push(OP_READ_CHECK, R_BIN_SKIP, value, 32'hF);
+      bin_skip_now = 4'(value);
     end
   endfunction
 
@@ -1058,6 +1128,322 @@ module tb_top;
     endcase
   endfunction
 
+  // BIN ORDER ROUNDS
+  // Each round first fills every slot with rays that hold it on a candidate
+  // whose answer is held back. The rays of the round then enter the bin
+  // buffer, where no slot takes them, and the slots are freed one at a time.
+  // Every freed slot takes exactly one ray, whose candidate names it, so the
+  // order of release is seen at the ports and compared with the rule of
+  // Release order.
+
+  function automatic int order_key(string name, int fallback);
+    return int'(tb_cfg($sformatf("bin_round_%0d_%s", order_round, name), real'(fallback)));
+  endfunction
+
+  function automatic void expect_status(int entries, int slots, int idle);
+    logic [31:0] value, mask;
+    value = {7'b0, 9'(slots), 2'b0, 10'(entries), 3'b0, idle == 1};
+    mask = idle < 0 ? STATUS_FIELDS & ~32'h1 : STATUS_FIELDS;
+    apb.push(OP_STATUS_EXPECT, R_STATUS, value, mask);
+  endfunction
+
+  function automatic void order_begin(int round);
+    order_round = round;
+    order_phase = 0;
+    order_steps = 0;
+    order_compared = 0;
+    order_good = 0;
+    order_let_go = -1;
+    order_write_done = 0;
+    order_drain_done = 0;
+    order_broken = 0;
+    order_bad_open = 0;
+    holders.delete();
+    order_seen.delete();
+    if (tb_bin_round(round, 0) < 0) begin
+      order_done = 1;
+      shader.ray_limit = num_rays;
+      return;
+    end
+    shader.ray_limit = tb_bin_round(round, 1);
+    shader.spacing = 8;
+  endfunction
+
+  function automatic void order_register_writes(string prefix);
+    int value;
+    value = tb_bin_ctrl_value(prefix, int'(bin_ctrl_now));
+    if (value >= 0) begin
+      apb.push(OP_BIN_WRITE, R_BIN_CTRL, value);
+      apb.push(OP_READ_CHECK, R_BIN_CTRL, value, BIN_CTRL_FIELDS);
+      bin_ctrl_now = value;
+    end
+    value = tb_bin_skip_value(prefix);
+    if (value >= 0) begin
+      apb.push(OP_BIN_WRITE, R_BIN_SKIP, value);
+      apb.push(OP_READ_CHECK, R_BIN_SKIP, value, 32'hF);
+    end
+  endfunction
+
+  // A probe presents one ray with two STATUS reads. The specification does
+  // not say whether a read shows its setup or its access cycle, so the first
+  // read of an early probe (access phase in the cycle after the acceptance)
+  // may show the ray or not. The second read shows a bad ray gone and a good
+  // one still there. A late probe moves the first read one cycle on (setup
+  // phase in the cycle after the acceptance). A bad ray is counted in that
+  // cycle alone, so of an early and a late probe of bad rays exactly one
+  // first read shows the ray, whichever cycle reads show.
+  function automatic void order_probe(bit late);
+    probe_entries = tb_order_entries();
+    probe_good = tb_ray_good(shader.next_ray) != 0;
+    probe_late = late;
+    probe_reads.delete();
+    if (!late) begin
+      apb.push(OP_STATUS_PROBE, R_STATUS);
+      apb.push(OP_STATUS_PROBE, R_STATUS);
+    end
+    shader.ray_limit = shader.next_ray + 1;
+    order_at = cycle;
+  endfunction
+
+  function automatic void probe_check();
+    string name;
+    name = $sformatf("%s probe of %s ray %0d in round %0d, %0d rays in bins before it",
+                     probe_late ? "late" : "early", probe_good ? "good" : "bad",
+                     shader.ray_limit - 1, order_round, probe_entries);
+    if (probe_reads.size() != 2) begin
+      fail($sformatf("%s: %0d reads", name, probe_reads.size()));
+      return;
+    end
+    if (probe_reads[0] < probe_entries || probe_reads[0] > probe_entries + 1)
+      fail($sformatf("%s: first read shows %0d entries", name, probe_reads[0]));
+    if (probe_reads[1] != probe_entries + (probe_good ? 1 : 0))
+      fail($sformatf("%s: second read shows %0d entries, %0d expected", name, probe_reads[1],
+                     probe_entries + (probe_good ? 1 : 0)));
+    if (!probe_good && !probe_late) probe_pair = probe_reads[0] - probe_entries;
+    if (!probe_good && probe_late && probe_pair >= 0 &&
+        probe_pair + probe_reads[0] - probe_entries != 1)
+      fail($sformatf("%s: the first reads of the early and the late probe show the bad ray %0d times, once expected",
+                     name, probe_pair + probe_reads[0] - probe_entries));
+    probes_done++;
+  endfunction
+
+  // the last two tail rays are kept for the probes at the end of the load
+  function automatic int load_limit(int tail_start, int round_end);
+    if (!order_probes) return round_end;
+    return round_end - tail_start >= 2 ? round_end - 2 : tail_start;
+  endfunction
+
+  function automatic void order_tick(bit ray_fire, int fired, bit resp_fire, resp_t r);
+    int fill_start, test_start, tail_start, round_end;
+    if (!order_mode || order_done || !setup_done) return;
+    fill_start = tb_bin_round(order_round, 0);
+    test_start = tb_bin_round(order_round, 1);
+    tail_start = tb_bin_round(order_round, 2);
+    round_end = tb_bin_round(order_round, 3);
+
+    // ray_ready against the claimed entries, before this cycle's events count
+    if (order_phase >= 2 && order_phase <= 3 && tb_order_entries() >= BIN_DEPTH &&
+        (order_let_go < 0 || !order_final_seen)) begin
+      if (ray_valid) order_full_waits++;
+      if (ray_ready)
+        fail($sformatf("ray_ready high with %0d good rays in the bin buffer and no slot free",
+                       tb_order_entries()));
+    end
+    if ((order_phase == 2 || order_phase == 5 || order_phase == 6) &&
+        tb_order_entries() < BIN_DEPTH && order_bad_open == 0 &&
+        cycle - order_ray_event > 2 && cycle - shader.last_fire > 1) begin
+      order_ready_checks++;
+      if (!ray_ready)
+        fail($sformatf("ray_ready low with %0d rays in the bin buffer and no bad ray waiting",
+                       tb_order_entries()));
+    end
+
+    // acceptances
+    if (ray_fire && fired >= test_start && fired < round_end) begin
+      if (fired >= tail_start && tb_ray_good(fired) != 0)
+        fail($sformatf("tail ray %0d of bin order round %0d is good", fired, order_round));
+      if (order_phase < 2) fail($sformatf("ray %0d accepted before its round loaded", fired));
+      if (tb_order_enter(fired) < 0) begin
+        order_bad_open++;
+        order_ray_event = cycle;
+      end else begin
+        order_good++;
+      end
+    end
+
+    // responses
+    if (resp_fire && int'(r.tag) < num_rays) begin
+      int tag;
+      tag = int'(r.tag);
+      if (r.kind == RESP_FINAL) begin
+        if (tag == order_let_go) begin
+          order_final_seen = 1;
+          order_final_at = cycle;
+        end
+        if (tag >= test_start && tag < round_end && tb_ray_good(tag) == 0) begin
+          order_bad_open--;
+          order_ray_event = cycle;
+        end
+      end else if (tag >= fill_start && tag < test_start) begin
+        holders.push_back(tag);
+      end else if (tag >= test_start && tag < tail_start && !order_seen.exists(tag)) begin
+        int predicted;
+        order_seen[tag] = 1;
+        holders.push_back(tag);
+        if (order_phase != 3 || order_let_go < 0 || !order_final_seen || order_release_seen) begin
+          fail($sformatf("ray %0d (bin %0d) took a slot in round %0d with no slot freed for it",
+                         tag, tb_order_bin(tag), order_round));
+        end else begin
+          predicted = tb_order_next();
+          order_release_seen = 1;
+          if (!order_broken) order_compared++;
+          if (!order_broken && predicted != tag) begin
+            fail($sformatf("round %0d release %0d: ray %0d of bin %0d took the slot, Release order gives ray %0d of bin %0d",
+                           order_round, order_steps, tag, tb_order_bin(tag), predicted,
+                           tb_order_bin(predicted)));
+            order_broken = 1;
+          end
+        end
+      end
+    end
+
+    case (order_phase)
+      // every slot held by a fill ray, nothing in a bin, counters clear
+      0:
+      if (shader.next_ray == test_start && !shader.valid && holders.size() == BIN_FILL &&
+          tb_in_flight() == BIN_FILL && !apb.busy()) begin
+        apb.push(OP_READ_CHECK, R_PERF_BIN_RAYS, 32'h0);
+        apb.push(OP_READ_CHECK, R_PERF_BIN_TURNS, 32'h0);
+        order_register_writes($sformatf("bin_round_%0d", order_round));
+        expect_status(0, BIN_FILL, 0);
+        order_phase = 1;
+      end
+      1:
+      if (apb.busy()) order_at = cycle;
+      else if (cycle >= order_at + 4) begin
+        tb_order_start(int'(bin_skip_now));
+        shader.ray_limit = load_limit(tail_start, round_end);
+        shader.spacing = order_key("spacing", 0);
+        order_phase = 2;
+      end
+      // the round's rays enter their bins, one BIN_CTRL write among them
+      2: begin
+        if (!order_write_done && order_key("write_at", -1) >= 0 &&
+            shader.next_ray - test_start >= order_key("write_at", -1)) begin
+          // a ray drawn this cycle has not reached the port yet
+          if (shader.valid && shader.index == shader.next_ray) shader.valid = 0;
+          shader.ray_limit = shader.next_ray;
+          order_write_done = 1;
+          order_phase = 5;
+        end else if (cycle >= shader.last_fire + 8 &&
+                     (shader.next_ray == shader.ray_limit || tb_order_entries() == BIN_DEPTH) &&
+                     !apb.busy()) begin
+          if (order_probes && shader.next_ray < round_end && tb_order_entries() < BIN_DEPTH) begin
+            probe_pair = -1;
+            order_probe(0);
+            order_phase = 8;
+          end else begin
+            shader.ray_limit = round_end;
+            expect_status(tb_order_entries(), BIN_FILL, 0);
+            order_at = cycle;
+            order_phase = 3;
+          end
+        end
+      end
+      // the probe ray is accepted two cycles after it is drawn
+      7, 8, 9: begin
+        if (probe_late && cycle == order_at + 1) begin
+          apb.push(OP_STATUS_PROBE, R_STATUS);
+          apb.push(OP_STATUS_PROBE, R_STATUS);
+        end
+        if (cycle == order_at + 2 && !(ray_fire && fired == shader.ray_limit - 1)) begin
+          fail($sformatf("probe ray %0d not accepted in its first cycle with %0d rays in the bin buffer",
+                         shader.ray_limit - 1, tb_order_entries()));
+        end else if (cycle > order_at + 2 && !apb.busy()) begin
+          probe_check();
+          if (order_phase == 8 && shader.next_ray < round_end && tb_order_entries() < BIN_DEPTH) begin
+            order_probe(1);
+            order_phase = 9;
+          end else if (order_phase >= 8) begin
+            shader.ray_limit = round_end;
+            expect_status(tb_order_entries(), BIN_FILL, 0);
+            order_at = cycle;
+            order_phase = 3;
+          end else begin
+            shader.ray_limit = load_limit(tail_start, round_end);
+            order_phase = 2;
+          end
+        end
+      end
+      5:
+      if (!apb.busy() && cycle >= shader.last_fire + 4) begin
+        order_register_writes($sformatf("bin_round_%0d_write", order_round));
+        order_phase = 6;
+      end
+      6:
+      if (apb.busy()) order_at = cycle;
+      else if (cycle >= order_at + 4) begin
+        if (order_probes && shader.next_ray < tail_start && tb_order_entries() < BIN_DEPTH) begin
+          order_probe(0);
+          order_phase = 7;
+        end else begin
+          shader.ray_limit = load_limit(tail_start, round_end);
+          order_phase = 2;
+        end
+      end
+      // one slot freed at a time
+      3:
+      if (order_let_go >= 0) begin
+        if (order_final_seen && (order_release_seen || !order_expect_release) &&
+            cycle >= order_final_at + 4) begin
+          order_steps++;
+          order_let_go = -1;
+          order_at = cycle;
+          if (shader.next_ray == round_end && !shader.valid && cycle >= shader.last_fire + 4)
+            expect_status(tb_order_entries(), holders.size(), -1);
+        end else if (cycle - order_at > 4000) begin
+          fail($sformatf("round %0d step %0d: no ray took the slot of ray %0d (final response %0d) in 4000 cycles, %0d rays in the bin buffer",
+                         order_round, order_steps, order_let_go, order_final_seen,
+                         tb_order_entries()));
+          order_broken = 1;
+          order_expect_release = 0;
+          order_final_seen = 1;
+          order_final_at = cycle;
+        end
+      end else if (apb.busy()) begin
+        order_at = cycle;
+      end else if (cycle >= order_at + 4) begin
+        if (!order_drain_done && order_steps == order_key("drain_at", -1)) begin
+          order_register_writes($sformatf("bin_round_%0d_drain", order_round));
+          order_drain_done = 1;
+        end else if (order_steps == order_key("reset_at", -1)) begin
+          order_reset_due = 1;
+        end else if (holders.size() > 0) begin
+          order_let_go = holders.pop_front();
+          shader.let_go(order_let_go);
+          order_final_seen = 0;
+          order_release_seen = 0;
+          order_expect_release = tb_order_entries() > 0;
+          order_at = cycle;
+        end else if (tb_in_flight() == 0 && shader.next_ray == round_end && !shader.valid) begin
+          apb.push(OP_READ_CHECK, R_PERF_BIN_RAYS, 32'(order_good));
+          if (!order_broken) apb.push(OP_READ_CHECK, R_PERF_BIN_TURNS, 32'(tb_order_turns()));
+          apb.push(OP_WRITE, R_PERF_BIN_RAYS, 32'h0);
+          apb.push(OP_WRITE, R_PERF_BIN_TURNS, 32'h0);
+          expect_status(0, 0, 1);
+          $display("bin order round %0d: %0d rays in bins released in %0d turns over %0d steps, %0d releases as the model gives",
+                   order_round, order_good, tb_order_turns(), order_steps, order_compared);
+          if (order_compared != order_good)
+            fail($sformatf("round %0d: %0d of %0d releases compared", order_round, order_compared,
+                           order_good));
+          order_phase = 4;
+        end
+      end
+      4: if (!apb.busy()) order_begin(order_round + 1);
+      default: ;
+    endcase
+  endfunction
+
   // codes 2 to 15 in the ERR_COUNT array, BAD_TIME on its own
   function automatic logic [11:0] err_count_address(int code);
     return code == int'(ST_BAD_TIME) ? R_ERR_COUNT_TIME : R_ERR_COUNT + 12'(4 * code);
@@ -1142,10 +1528,32 @@ module tb_top;
       OP_BIN_WRITE: begin
         if (apb.slverr) fail($sformatf("APB write to %h got PSLVERR", op.addr));
         if (op.addr == R_BIN_CTRL) tb_bin_ctrl_set(int'(op.data));
+        if (op.addr == R_BIN_SKIP) begin
+          bin_skip_now = op.data[3:0];
+          tb_order_skip(int'(op.data[3:0]));
+        end
         if (tb_in_flight() > 0) begin
           bin_writes_in_flight++;
           u_cover.sample_bin_write(op.addr == R_BIN_SKIP, int'(op.data));
         end
+      end
+      OP_STATUS_EXPECT: begin
+        string idle;
+        idle = op.mask[0] ? $sformatf("%0d", op.data[0]) : "either";
+        if (apb.slverr) fail("STATUS read got PSLVERR");
+        check_status(apb.rdata);
+        if ((apb.rdata & op.mask) != (op.data & op.mask))
+          fail($sformatf("STATUS %h in bin order round %0d step %0d: BIN_ENTRIES %0d SLOTS_IN_USE %0d IDLE %0d, expected %0d, %0d and %s",
+                         apb.rdata, order_round, order_steps, apb.rdata[13:4], apb.rdata[24:16],
+                         apb.rdata[0], op.data[13:4], op.data[24:16], idle));
+      end
+      OP_STATUS_PROBE: begin
+        if (apb.slverr) fail("STATUS read got PSLVERR");
+        check_status(apb.rdata);
+        probe_reads.push_back(int'(apb.rdata[13:4]));
+        if (int'(apb.rdata[24:16]) != BIN_FILL)
+          fail($sformatf("STATUS shows %0d slots in use in a probe, %0d expected", apb.rdata[24:16],
+                         BIN_FILL));
       end
       OP_TRIAL_REFUSED: begin
         if (!apb.slverr)
@@ -1229,6 +1637,20 @@ module tb_top;
     check_minimum("bin_full", bin_full_seen);
     check_minimum("bin_entries", longint'(bin_entries_max));
     check_minimum("bin_writes_in_flight", bin_writes_in_flight);
+    if (order_mode)
+      $display("bin order rounds: %0d cycles with a ray waiting on a full bin buffer, ray_ready checked high in %0d cycles, %0d STATUS probes",
+               order_full_waits, order_ready_checks, probes_done);
+    check_minimum("bin_order_full_waits", order_full_waits);
+    check_minimum("bin_order_probes", probes_done);
+    if (order_mode)
+      $display("bin order turns: %0d by BIN_SKIP over the fullest bin, %0d of the fullest bin (%0d on a tie), %0d ended at a 32nd release with rays left, %0d with the bin empty",
+               tb_order_rule(0), tb_order_rule(1), tb_order_rule(4), tb_order_rule(2),
+               tb_order_rule(3));
+    check_minimum("bin_turns_skip", tb_order_rule(0));
+    check_minimum("bin_turns_fullest", tb_order_rule(1));
+    check_minimum("bin_turns_epoch", tb_order_rule(2));
+    check_minimum("bin_turns_tie", tb_order_rule(4));
+    check_minimum("bin_order_ready_checks", order_ready_checks);
     if (bin_write_kind >= 0) fail($sformatf("bin write %0d of the case was never made", bin_write_next));
     if (window_trials && trials_refused != longint'(num_rays))
       fail($sformatf("%0d of %0d window writes after an acceptance refused", trials_refused, num_rays));
@@ -1429,6 +1851,14 @@ module tb_top;
     reset_bin_entries = int'(tb_cfg("reset_bin_entries", 0));
     window_trials = tb_cfg("window_after_accept", 0) != 0;
     shader.hold = window_trials;
+    order_mode = tb_cfg("bin_rounds", 0) > 0;
+    order_probes = tb_cfg("bin_probe", 0) != 0;
+    order_ray_event = -1000;
+    tb_order_reset();
+    if (order_mode) begin
+      shader.hold_case = 1;
+      order_begin(1);
+    end
     bin_write_next = 1;
     bin_write_kind = tb_bin_write_when(bin_write_next, bin_write_when);
     resets_left = int'(tb_cfg("resets", 0));
@@ -1447,6 +1877,7 @@ module tb_top;
 
     while (!final_done) begin
       bit ray_fire, resume_fire, resp_fire;
+      int fired;
       resp_t resp_seen;
       @(posedge clk);
       cycle++;
@@ -1467,6 +1898,7 @@ module tb_top;
       resp_seen = resp;
       if (ray_fire || resp_fire || (axi_rsp.r_valid && axi_req.r_ready)) last_progress = cycle;
 
+      fired = shader.index;
       shader.ray_tick(ray_fire);
       shader.resume_tick(resume_fire);
       shader.resp_tick(resp_fire, resp_seen);
@@ -1476,6 +1908,20 @@ module tb_top;
       u_cover.sample_events(tb_cover_take());
       apb.tick(apb_rsp);
       if (apb.done) apb_done();
+      order_tick(ray_fire, fired, resp_fire, resp_seen);
+
+      // reset in a bin order round, the next round starts after it
+      if (order_reset_due) begin
+        order_reset_due = 0;
+        $display("reset at cycle %0d in bin order round %0d with %0d rays in the bin buffer",
+                 cycle, order_round, tb_order_entries());
+        do_reset(1 + int'(tb_random(CONTROL_STREAM) % 6));
+        tb_order_reset();
+        order_begin(order_round + 1);
+        shader.next_ray = order_done ? num_rays : tb_bin_round(order_round, 0);
+        last_progress = cycle;
+        continue;
+      end
 
       // mid-traffic reset, with rays in the bin buffer if the case asks for it
       if (reset_points.size() > 0 && shader.next_ray >= reset_points[0] && setup_done &&
@@ -1518,7 +1964,8 @@ module tb_top;
 
       // end of run
       if (setup_done && shader.next_ray >= num_rays && !shader.valid && tb_in_flight() == 0 &&
-          shader.queue.size() == 0 && !shader.resume_valid && !apb.busy() && final_values.size() == 0)
+          shader.queue.size() == 0 && !shader.resume_valid && !apb.busy() && final_values.size() == 0 &&
+          (!order_mode || order_done))
         final_checks();
 
       if (cycle - last_progress > watchdog) begin

@@ -580,6 +580,185 @@ void tb_bin_report(void)
          tb_bins_used(), least < 0 ? 0 : least, most);
 }
 
+/* BIN ORDER ROUNDS */
+
+/* First ray of part k of a round (0 fill, 1 rays, 2 tail, 3 the round's end),
+   or -1 past the last round */
+int tb_bin_round(int round, int part)
+{
+  char key[32];
+  int rounds = (int)xrt_cfg_num(&cfg, "bin_rounds", 0);
+  if (round < 1 || round > rounds)
+    return -1;
+  int start = 0;
+  for (int r = 1; r <= round; r++) {
+    snprintf(key, sizeof key, "bin_round_%d_rays", r);
+    int tests = (int)xrt_cfg_num(&cfg, key, 0);
+    snprintf(key, sizeof key, "bin_round_%d_tail", r);
+    int tail = (int)xrt_cfg_num(&cfg, key, 0);
+    if (r == round) {
+      int part_start[4] = {start, start + XRT_BIN_FILL, start + XRT_BIN_FILL + tests,
+                           start + XRT_BIN_FILL + tests + tail};
+      return part_start[part & 3];
+    }
+    start += XRT_BIN_FILL + tests + tail;
+  }
+  return -1;
+}
+
+int tb_ray_good(int index) { return !xrt_intake_status(ray_of(index)); }
+
+/* Low two bits of the cell index by another route than the model's: the
+   scaled value is exact in double for every FP32 value and CELL_EXP, and so
+   are floor and fmod. */
+static int cell_low_bits(float value, int cell_exp)
+{
+  double cell = floor(ldexp((double)value, -cell_exp));
+  return ((int)fmod(cell, 4.0) + 4) & 3;
+}
+
+static int spec_key(int mode, int cell_exp, const float origin[3], const float dir[3])
+{
+  int c[3], s[3];
+  for (int a = 0; a < 3; a++) {
+    c[a] = cell_low_bits(origin[a], cell_exp);
+    s[a] = (int)(xrt_bits(dir[a]) >> 31);
+  }
+  if (mode == 1)
+    return c[2] << 4 | c[1] << 2 | c[0];
+  if (mode == 2)
+    return s[2] << 5 | s[1] << 4 | s[0] << 3 | (c[2] & 1) << 2 | (c[1] & 1) << 1 | (c[0] & 1);
+  return 0;
+}
+
+/* The bin buffer as Release order describes it, fed with the rays that enter
+   a bin while no slot is free and asked for each release in turn */
+static struct {
+  int ray[XRT_BINS][256];
+  int head[XRT_BINS];
+  int count[XRT_BINS];
+  int passed[XRT_BINS];  /* turns passed over, 0 to 15 */
+  int last;              /* bin of the last turn started */
+  int turn;              /* bin of the turn running, or -1 */
+  int skip_limit;
+  long released;         /* rays released since reset */
+  long turns;
+  int entries;
+  int bin_of[65536];
+  long entered_at[65536];
+  int place[65536];       /* place in its bin at entry, from 1 */
+  int skip_max;           /* largest BIN_SKIP since the round started */
+  long rule[5];           /* turns by kind, see tb_order_rule */
+} order;
+
+void tb_order_reset(void)
+{
+  memset(order.head, 0, sizeof order.head);
+  memset(order.count, 0, sizeof order.count);
+  memset(order.passed, 0, sizeof order.passed);
+  order.last = XRT_BINS - 1;
+  order.turn = -1;
+  order.released = 0;
+  order.turns = 0;
+  order.entries = 0;
+}
+
+/* Every good ray accepted since reset has been released when a round starts */
+void tb_order_start(int skip_limit)
+{
+  order.skip_limit = skip_limit;
+  order.skip_max = skip_limit;
+  order.released = accepted_good;
+  order.turns = 0;
+}
+
+void tb_order_skip(int skip_limit)
+{
+  order.skip_limit = skip_limit;
+  order.skip_max = skip_limit > order.skip_max ? skip_limit : order.skip_max;
+}
+int tb_order_entries(void) { return order.entries; }
+long long tb_order_turns(void) { return order.turns; }
+/* Turns of the rounds: 0 chosen by BIN_SKIP over the fullest bin, 1 the
+   fullest bin, 2 ended at a multiple of 32 with rays left, 3 ended with the
+   bin empty, 4 the fullest bin on a tie */
+long long tb_order_rule(int kind) { return order.rule[kind % 5]; }
+int tb_order_bin(int index) { return index >= 0 && index < 65536 ? order.bin_of[index] : -1; }
+
+/* A ray of the round accepted: its bin, or -1 for a bad ray */
+int tb_order_enter(int index)
+{
+  const xrt_ray_t *ray = ray_of(index);
+  if (xrt_intake_status(ray))
+    return -1;
+  int mode = (int)(bin_ctrl & 3);
+  int cell_exp = (int8_t)(bin_ctrl >> 8);
+  int bin = xrt_bin_key(mode, cell_exp, ray->origin, ray->dir);
+  int check = spec_key(mode, cell_exp, ray->origin, ray->dir);
+  if (bin != check)
+    note("ray tag %d: model key %d, the rule of Bin key gives %d (MODE %d, CELL_EXP %d, origin %08x %08x %08x)",
+         index, bin, check, mode, cell_exp, xrt_bits(ray->origin[0]), xrt_bits(ray->origin[1]),
+         xrt_bits(ray->origin[2]));
+  if (order.entries == 256) {
+    note("ray tag %d accepted with 256 rays in the bin buffer", index);
+    return bin;
+  }
+  order.ray[bin][(order.head[bin] + order.count[bin]) & 255] = index;
+  order.count[bin]++;
+  order.entries++;
+  order.bin_of[index] = bin;
+  order.entered_at[index] = order.turns;
+  order.place[index] = order.count[bin];
+  return bin;
+}
+
+/* The ray released next, or -1 with every bin empty */
+int tb_order_next(void)
+{
+  if (order.turn < 0) {
+    int bin = xrt_bin_choice(order.count, order.passed, order.last, order.skip_limit);
+    if (bin < 0)
+      return -1;
+
+    /* which rule chose the bin, and whether a tie decided it */
+    int fullest = xrt_bin_choice(order.count, order.passed, order.last, 16);
+    int ties = 0;
+    for (int b = 0; b < XRT_BINS; b++)
+      ties += order.count[b] == order.count[fullest];
+    if (bin != fullest)
+      order.rule[0]++;
+    else
+      order.rule[1]++;
+    if (bin == fullest && ties > 1)
+      order.rule[4]++;
+    for (int b = 0; b < XRT_BINS; b++)
+      if (b == bin)
+        order.passed[b] = 0;
+      else if (order.count[b] && order.passed[b] < 15)
+        order.passed[b]++;
+    order.last = bin;
+    order.turn = bin;
+    order.turns++;
+  }
+  int bin = order.turn;
+  int index = order.ray[bin][order.head[bin]];
+  order.head[bin] = (order.head[bin] + 1) & 255;
+  order.count[bin]--;
+  order.entries--;
+  order.released++;
+  if (!order.count[bin] || order.released % XRT_BIN_EPOCH == 0) {
+    order.rule[order.count[bin] ? 2 : 3]++;
+    order.turn = -1;
+  }
+
+  /* wait bound of Release order */
+  long waited = order.turns - order.entered_at[index];
+  if (waited > (long)order.place[index] * (order.skip_max + 64))
+    note("ray tag %d, place %d in bin %d, released after %ld turns, above the bound of %d",
+         index, order.place[index], bin, waited, order.place[index] * (order.skip_max + 64));
+  return index;
+}
+
 int tb_ray_accepted(int index)
 {
   expect_t *e = &expect[index];
