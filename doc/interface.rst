@@ -1002,10 +1002,12 @@ from the next cycle on.
 A ray is released when a slot is free, and it takes that slot. The rays of
 one bin are released in the order of their acceptance. A slot freed in a
 cycle can be taken from the next cycle on. The unit never leaves a slot free
-while the buffer holds a ray for more than one cycle, and that cycle falls
-where one turn ends and the next starts (below). A ray that finds the buffer
-empty and a slot free is released at once, without a turn, and takes its
-slot two cycles later after acceptance than in release 1.3.
+while the buffer holds a ray for more than one cycle, and that cycle comes
+just before the first release of a turn (below). A ray that finds the buffer
+empty, a slot free and no release in the cycle before is released at once,
+without a turn, and takes its slot two cycles later after acceptance than in
+release 1.3. A ray that follows a release by one cycle enters its bin
+instead, and a turn can start on it from the second cycle after that.
 
 STATUS.BIN_ENTRIES counts the claimed buffer entries: accepted rays that
 have been neither released nor retired, including a ray in the cycle after
@@ -1163,7 +1165,8 @@ that count again, because it takes its place in the older class's rotation.
 Registers
 ---------
 
-The APB4 slave has zero wait states. Addresses are byte addresses. Every
+The APB4 slave has zero wait states. A read returns the register values
+and counts of its setup cycle. Addresses are byte addresses. Every
 register is 32 bits. Writes honour ``PSTRB`` byte lanes. An unmapped address
 reads zero and gets ``PSLVERR``.
 
