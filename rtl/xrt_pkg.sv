@@ -14,7 +14,7 @@ package xrt_pkg;
     int unsigned stack_limit;       // entries per ray, on chip plus spilled
     int unsigned express_depth;
     int unsigned starve_period;     // every Nth pick is the starvation slot
-    int unsigned epoch_rays;        // accepted rays per age epoch
+    int unsigned epoch_rays;        // rays that take a slot per age epoch
     int unsigned errlog_depth;
     int unsigned box_fifo_depth;
     int unsigned tri_fifo_depth;

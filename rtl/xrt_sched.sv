@@ -8,6 +8,7 @@ module xrt_sched
     input  logic        rst_n,
     input  logic        push_valid,
     input  sched_push_t push,
+    input  logic        new_ray_valid,  // a new ray took a slot, with its first push if any
     input  logic        free_valid,
     input  slot_t       free_slot,
     output logic        pick_valid,
@@ -91,7 +92,7 @@ module xrt_sched
   class_t [NUM_SLOTS-1:0] class_q;
   logic [NUM_CLASSES-1:0][LIVE_W-1:0] live_q;  // slots holding each class
   class_t epoch_q;  // class given to new rays
-  logic [EPOCH_W-1:0] epoch_rays_q;  // new rays in the current epoch
+  logic [EPOCH_W-1:0] epoch_rays_q;  // rays that took a slot in the current epoch
 
   // SELECTION STAGE
 
@@ -265,6 +266,7 @@ module xrt_sched
 
   logic   to_ready;
   logic   store;
+  logic   first_push;
   logic   epoch_advance;
   logic   merge;
   class_t next_epoch;
@@ -276,13 +278,18 @@ module xrt_sched
   assign order_in_valid = push_valid && push.express && !take_bypass && !front_in_valid;
   assign to_ready = push_valid && !push.express;
   assign store = to_ready || order_in_valid;
+  assign first_push = push_valid && push.first;
 
   // The epoch advances whatever the oldest class holds. Its rays then join
   // the second-oldest class in the same cycle, so new rays never share a
   // class with rays of a whole turn ago and intake never waits.
+  //
+  // Every ray that takes a slot is counted, including one that ends or
+  // answers with a candidate before any push. A first push always comes with
+  // its own ray's count, so it takes the class that the count gives.
   assign next_epoch = epoch_q + 1'b1;
   assign merge_class = epoch_q + 2'd2;
-  assign epoch_advance = push_valid && push.first && (epoch_rays_q == EPOCH_W'(EPOCH_RAYS));
+  assign epoch_advance = new_ray_valid && (epoch_rays_q == EPOCH_W'(EPOCH_RAYS));
   assign merge = epoch_advance && (live_q[next_epoch] != '0);
   assign new_class = epoch_advance ? next_epoch : epoch_q;
 
@@ -338,7 +345,7 @@ module xrt_sched
           end
         end
       end
-      if (push_valid && push.first) begin
+      if (first_push) begin
         class_q[slot_index(push.req.slot)] <= new_class;
         aged_q[slot_index(push.req.slot)]  <= 1'b1;
       end
@@ -354,21 +361,22 @@ module xrt_sched
   logic [NUM_CLASSES-1:0][LIVE_W-1:0] live_held_new;
   logic [NUM_CLASSES-1:0][LIVE_W-1:0] live_advanced;
 
-  // A ray that ends before its first push (a procedural root, say) never
-  // took a class, so its free releases nothing.
+  // A ray that ends before its first push (a procedural root, say) counts
+  // in its epoch but holds no class, so its free releases nothing.
   assign free_class = class_q[slot_index(free_slot)];
   assign free_class_merged = free_class == next_epoch ? merge_class : free_class;
   assign free_aged = free_valid && aged_q[slot_index(free_slot)];
 
   // The counts for an epoch that holds and for one that advances are formed
   // from the free alone, and the push only selects among them, because the
-  // push reaches the unit about half way through the cycle.
+  // push reaches the unit about half way through the cycle. An epoch can
+  // advance on a ray that makes no push, which leaves the new class empty.
   always_comb begin
     for (int k = 0; k < NUM_CLASSES; k++) begin
       live_held[k] = live_q[k] - LIVE_W'(free_aged && free_class == class_t'(k));
       live_held_new[k] = live_held[k] + 1'b1;
       if (class_t'(k) == next_epoch) begin
-        live_advanced[k] = LIVE_W'(1);
+        live_advanced[k] = LIVE_W'(first_push);
       end else if (class_t'(k) == merge_class) begin
         live_advanced[k] = live_q[k] + live_q[next_epoch]
             - LIVE_W'(free_aged && free_class_merged == class_t'(k));
@@ -387,7 +395,7 @@ module xrt_sched
       for (int k = 0; k < NUM_CLASSES; k++) begin
         if (epoch_advance) begin
           live_q[k] <= live_advanced[k];
-        end else if (push_valid && push.first && class_t'(k) == epoch_q) begin
+        end else if (first_push && class_t'(k) == epoch_q) begin
           live_q[k] <= live_held_new[k];
         end else begin
           live_q[k] <= live_held[k];
@@ -396,7 +404,7 @@ module xrt_sched
       if (epoch_advance) begin
         epoch_q <= next_epoch;
         epoch_rays_q <= EPOCH_W'(1);
-      end else if (push_valid && push.first) begin
+      end else if (new_ray_valid) begin
         epoch_rays_q <= epoch_rays_q + 1'b1;
       end
     end
@@ -733,8 +741,11 @@ module xrt_sched
 
   new_class_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      epoch_advance |=> live_q[epoch_q] == LIVE_W'(1))
+      epoch_advance |=> live_q[epoch_q] == LIVE_W'($past(first_push)))
   else $error("epoch advanced into a class that still holds rays");
+
+  assert property (@(posedge clk) disable iff (!rst_n) first_push |-> new_ray_valid)
+  else $error("first push without the count of its ray");
 
   for (genvar k = 0; k < NUM_CLASSES; k++) begin : gen_class_checks
     live_matches_class :
@@ -771,6 +782,12 @@ module xrt_sched
 
   c_age_merge_pick :
   cover property (@(posedge clk) disable iff (!rst_n) merge && take_age && age_class == next_epoch);
+
+  c_age_merge_no_push :
+  cover property (@(posedge clk) disable iff (!rst_n) merge && !first_push);
+
+  c_epoch_no_push :
+  cover property (@(posedge clk) disable iff (!rst_n) epoch_advance && !push_valid);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -93,6 +93,7 @@ module xrt_top
 
   logic sched_push_valid;
   sched_push_t sched_push;
+  logic sched_new_ray_valid;
   logic pick_valid;
   logic pick_ready;
   fetch_req_t pick;
@@ -100,15 +101,16 @@ module xrt_top
   xrt_sched #(
       .CFG(CFG)
   ) u_sched (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(sched_push_valid),
-      .push      (sched_push),
-      .free_valid(free_valid),
-      .free_slot (free_slot),
-      .pick_valid(pick_valid),
-      .pick_ready(pick_ready),
-      .pick      (pick)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (sched_push_valid),
+      .push         (sched_push),
+      .new_ray_valid(sched_new_ray_valid),
+      .free_valid   (free_valid),
+      .free_slot    (free_slot),
+      .pick_valid   (pick_valid),
+      .pick_ready   (pick_ready),
+      .pick         (pick)
   );
 
   // NODE FETCH AND CACHE
@@ -343,6 +345,7 @@ module xrt_top
       .cmd            (cmd),
       .push_valid     (sched_push_valid),
       .push           (sched_push),
+      .new_ray_valid  (sched_new_ray_valid),
       .stack_op_valid (stack_op_valid),
       .stack_op       (stack_op),
       .stack_rsp_valid(stack_rsp_valid),

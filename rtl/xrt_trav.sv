@@ -35,6 +35,7 @@ module xrt_trav
     // scheduler
     output logic                       push_valid,
     output sched_push_t                push,
+    output logic                       new_ray_valid,
     // stack
     output logic                       stack_op_valid,
     output stack_op_t                  stack_op,
@@ -509,6 +510,7 @@ module xrt_trav
 
   assign push_valid            = queue_valid && queue_out.push_en;
   assign push                  = queue_out.push;
+  assign new_ray_valid         = queue_valid && queue_out.new_ray;
   assign done_valid            = queue_valid && queue_out.done_en;
   assign done                  = queue_out.done;
 
@@ -583,6 +585,9 @@ module xrt_trav
 
   assert property (@(posedge clk) disable iff (!rst_n) rec_en |-> rec.push_en || rec.done_en)
   else $error("decide stage queued an empty entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid && push.first |-> new_ray_valid)
+  else $error("first push of slot %0d without its new ray", push.req.slot);
 
   // ring landings
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -444,6 +444,7 @@ module xrt_trav_decide
     rec = '0;
     rec.fault_taken = fault_end;
     rec.slot = slot;
+    rec.new_ray = action == ACT_NEW;
     rec.next = cur;
     rec.done.slot = slot;
     rec.done.tag = ctx.tag;

@@ -49,6 +49,7 @@ package xrt_trav_pkg;
   // Entry of the output queue
   typedef struct packed {
     slot_t slot;
+    logic new_ray;  // first step of a new ray, counted for the age classes
     logic push_en;
     sched_push_t push;
     logic done_en;

@@ -12,6 +12,7 @@ module xrt_fv_sched
     input logic [        2:0] push_line,     // line number, the rest of the request is fixed
     input logic               push_express,
     input logic               push_first,
+    input logic               new_ray_valid,
     input logic               free_valid,
     input logic [INDEX_W-1:0] free_index,
     input logic               pick_ready
@@ -83,15 +84,16 @@ module xrt_fv_sched
   xrt_sched #(
       .CFG(CFG)
   ) u_sched (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_valid),
-      .push      (push),
-      .free_valid(free_valid),
-      .free_slot (slot_t'(free_index)),
-      .pick_valid(pick_valid),
-      .pick_ready(pick_ready),
-      .pick      (pick)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (push_valid),
+      .push         (push),
+      .new_ray_valid(new_ray_valid),
+      .free_valid   (free_valid),
+      .free_slot    (slot_t'(free_index)),
+      .pick_valid   (pick_valid),
+      .pick_ready   (pick_ready),
+      .pick         (pick)
   );
 
   // SLOT SHADOW
@@ -143,8 +145,9 @@ module xrt_fv_sched
   end
 
   // AGE SHADOW
-  // The class given to new rays moves on after every EPOCH_RAYS first pushes.
-  // Rays still holding the class it reuses join the next class up.
+  // The class given to new rays moves on after every EPOCH_RAYS new rays,
+  // whether they push or not. Rays still holding the class it reuses join
+  // the next class up.
 
   logic                                 advance;
   class_t                               reused_class;
@@ -153,10 +156,11 @@ module xrt_fv_sched
   logic   [  NUM_SLOTS-1:0]             aged_h;
   class_t [  NUM_SLOTS-1:0]             class_h;
   logic                                 advanced_h;
+  logic                                 advanced_push_h;  // that advance came with a first push
   logic   [  NUM_SLOTS-1:0]             ready_before_h;  // scheduler's ready set one cycle ago
   logic   [NUM_CLASSES-1:0][LIVE_W-1:0] live_h;
 
-  assign advance = push_valid && push_first && epoch_count_h == EPOCH_W'(EPOCH_RAYS);
+  assign advance = new_ray_valid && epoch_count_h == EPOCH_W'(EPOCH_RAYS);
   assign reused_class = epoch_h + 3'd1;
 
   always_comb begin
@@ -175,11 +179,13 @@ module xrt_fv_sched
       aged_h <= '0;
       class_h <= '0;
       advanced_h <= 1'b0;
+      advanced_push_h <= 1'b0;
       ready_before_h <= '0;
     end else begin
       advanced_h <= advance;
+      advanced_push_h <= push_valid && push_first;
       ready_before_h <= u_sched.ready_q;
-      if (push_valid && push_first) begin
+      if (new_ray_valid) begin
         epoch_count_h <= advance ? EPOCH_W'(1) : epoch_count_h + EPOCH_W'(1);
       end
       if (advance) begin
@@ -203,12 +209,13 @@ module xrt_fv_sched
   // ENVIRONMENT
 
   // A slot is pushed only between visits, first when its ray is new, and
-  // freed only between visits, never in the cycle it is pushed.
+  // freed only between visits, never in the cycle it is pushed. A new ray
+  // comes with its first push or alone, in a cycle without a push.
   logic env_push_ok;
   logic env_free_ok;
 
-  assign env_push_ok = !push_valid || (push_first ? state_h[push_index] == SLOT_FREE :
-      state_h[push_index] == SLOT_LIVE);
+  assign env_push_ok = !push_valid || (push_first == new_ray_valid && (push_first ?
+      state_h[push_index] == SLOT_FREE : state_h[push_index] == SLOT_LIVE));
   assign env_free_ok = !free_valid || (state_h[free_index] == SLOT_LIVE
       && !(push_valid && push_index == free_index));
 
@@ -246,7 +253,7 @@ module xrt_fv_sched
 `endif
 
   // Age classes match the shadow, and the class given to new rays holds only
-  // the ray that opened it.
+  // the ray that opened it, or nothing if that ray made no push.
   logic classes_ok;
   always_comb begin
     classes_ok = u_sched.epoch_q == epoch_h;
@@ -257,7 +264,7 @@ module xrt_fv_sched
     for (int k = 0; k < NUM_CLASSES; k++) begin
       classes_ok = classes_ok && u_sched.live_q[k] == live_h[k];
     end
-    classes_ok = classes_ok && (!advanced_h || live_h[epoch_h] == LIVE_W'(1));
+    classes_ok = classes_ok && (!advanced_h || live_h[epoch_h] == LIVE_W'(advanced_push_h));
     classes_ok = classes_ok || !rst_n;
   end
   assert property (@(posedge clk) classes_ok);
@@ -397,6 +404,7 @@ module xrt_fv_sched
   cover property (@(posedge clk) rst_n && u_sched.merge);
   cover property (@(posedge clk) rst_n && u_sched.merge && u_sched.take_age
       && u_sched.age_class == u_sched.next_epoch);
+  cover property (@(posedge clk) rst_n && u_sched.merge && !push_valid && u_sched.take_age);
 `ifdef FV_TWO_CANDIDATES
   cover property (@(posedge clk) rst_n && u_sched.merge && u_sched.cand_valid_q[u_sched.next_epoch]
       && u_sched.cand_valid_q[u_sched.merge_class]);

@@ -45,6 +45,7 @@ module tb_sched;
   logic rst_n = 1'b0;
   logic push_valid;
   sched_push_t push;
+  logic new_ray_valid;
   logic free_valid;
   slot_t free_slot;
   logic pick_valid;
@@ -56,15 +57,16 @@ module tb_sched;
   xrt_sched #(
       .CFG(CFG)
   ) dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_valid),
-      .push      (push),
-      .free_valid(free_valid),
-      .free_slot (free_slot),
-      .pick_valid(pick_valid),
-      .pick_ready(pick_ready),
-      .pick      (pick)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (push_valid),
+      .push         (push),
+      .new_ray_valid(new_ray_valid),
+      .free_valid   (free_valid),
+      .free_slot    (free_slot),
+      .pick_valid   (pick_valid),
+      .pick_ready   (pick_ready),
+      .pick         (pick)
   );
 
   // CHECK BOOKKEEPING
@@ -76,6 +78,9 @@ module tb_sched;
   longint bypass_seen = 0;
   longint max_wait = 0;
   longint unpushed_frees = 0;
+  longint unpushed_rays = 0;  // rays counted without a push
+  longint unpushed_advances = 0;  // epochs opened by such a ray
+  longint unpushed_merges = 0;  // merges in those cycles
 
   function automatic void check(input bit ok, input string what);
     if (!ok) begin
@@ -291,13 +296,23 @@ module tb_sched;
     live[target] = target_count + reused_count;
   endfunction
 
-  function automatic void assign_epoch(int slot);
+  // Every ray that takes a slot counts, whether or not it ever pushes.
+  function automatic void count_ray(bit pushed);
     if (epoch_rays == EPOCH_RAYS) begin
+      longint merges_before = merges;
       current_epoch++;
       epoch_rays = 0;
       merge_reused_class();
+      if (!pushed) begin
+        unpushed_advances++;
+        unpushed_merges += merges - merges_before;
+      end
     end
     epoch_rays++;
+  endfunction
+
+  function automatic void assign_epoch(int slot);
+    count_ray(1'b1);
     foreach (state[x]) if (state[x] != IDLE && epoch_of[x] == current_epoch) rivals[x]++;
     note_change(slot, -1);
     epoch_of[slot] = current_epoch;
@@ -550,9 +565,16 @@ module tb_sched;
         state[s] = FLIGHT;
       end
 
+      // A ray that makes no push at its first step is counted alone.
+      if (new_ray_valid && !push_valid) begin
+        unpushed_rays++;
+        count_ray(1'b0);
+      end
+
       if (push_valid) begin
         automatic int s = int'(push.req.slot);
         check(s < SLOTS && state[s] != QUEUED, "push of a queued slot");
+        check(push.first == new_ray_valid, "first push and new ray apart");
         if (push.first) begin
           check(state[s] == IDLE, "first push of a live slot");
           assign_epoch(s);
@@ -698,6 +720,7 @@ module tb_sched;
   int first_percent = 50;
   int free_percent = 0;
   int unpushed_percent = 0;
+  int count_percent = 0;  // rays counted without a push, in cycles without one
   int ready_percent = 100;
 
   function automatic int random_slot(state_e wanted, int avoid);
@@ -718,6 +741,13 @@ module tb_sched;
     push.req.tri_mask = 2'($urandom);
     push.express = express;
     push.first = first;
+    new_ray_valid = first;
+  endtask
+
+  // a new ray that ends or answers with a candidate at its first step
+  task automatic drive_unpushed_ray();
+    push_valid = 1'b0;
+    new_ray_valid = 1'b1;
   endtask
 
   bit random_traffic = 1'b0;
@@ -726,6 +756,7 @@ module tb_sched;
     if (random_traffic) begin
       automatic int pushed = -1;
       push_valid = 1'b0;
+      new_ray_valid = 1'b0;
       free_valid = 1'b0;
       if ($urandom % 100 < push_percent) begin
         automatic bit first = $urandom % 100 < first_percent;
@@ -739,6 +770,7 @@ module tb_sched;
           pushed = slot;
         end
       end
+      if (pushed < 0 && $urandom % 100 < count_percent) drive_unpushed_ray();
       if ($urandom % 100 < free_percent) begin
         automatic int slot = random_slot(FLIGHT, pushed);
         if (slot >= 0) begin
@@ -763,6 +795,7 @@ module tb_sched;
 
   task automatic idle_inputs();
     push_valid = 1'b0;
+    new_ray_valid = 1'b0;
     free_valid = 1'b0;
   endtask
 
@@ -780,6 +813,7 @@ module tb_sched;
     pick_ready = 1'b1;
     ready_percent = 100;
     unpushed_percent = 0;
+    count_percent = 0;
     rst_n = 1'b1;
   endtask
 
@@ -817,6 +851,7 @@ module tb_sched;
     first_percent = 40;
     free_percent = 25;
     unpushed_percent = 10;
+    count_percent = 20;
     ready_percent = strict_mode ? 100 : 60;
     random_traffic = 1'b1;
     cycles(length);
@@ -1050,6 +1085,7 @@ module tb_sched;
     express_percent = 5;
     first_percent = 60;
     free_percent = 50;
+    count_percent = 30;
     random_traffic = 1'b1;
     repeat (40) begin
       cycles(200);
@@ -1118,6 +1154,10 @@ module tb_sched;
     push_one(2, 1'b1, 1'b0);
     cycles(8);
     free_one(0);
+    @(negedge clk);
+    drive_unpushed_ray();
+    @(negedge clk);
+    idle_inputs();
     free_one(0);
     free_one(1);
     free_one(2);
@@ -1154,6 +1194,7 @@ module tb_sched;
     first_percent = 50;
     free_percent = 20;
     unpushed_percent = 30;
+    count_percent = 40;
     ready_percent = 100;
     random_traffic = 1'b1;
     cycles(RANDOM_CYCLES / 4);
@@ -1359,18 +1400,21 @@ module tb_sched;
     end
   endtask
 
-  // The merge meets the push of the new ray that causes it and the free of a
-  // merged ray, while the merged class holds every ready ray, so that an age
-  // pick or a starvation turn of that class falls in the same cycle. The
-  // offset moves the merge across the pick pipeline and the starvation
-  // period. A further turn of the wheel then checks that the merged rays
+  // The merge meets the new ray that causes it and the free of a merged ray,
+  // while the merged class holds every ready ray, so that an age pick or a
+  // starvation turn of that class falls in the same cycle. The offset moves
+  // the merge across the pick pipeline and the starvation period. The new
+  // ray makes its first push in the first round and ends at once in the
+  // second. A further turn of the wheel then checks that the merged rays
   // still come ahead of new rays.
   task automatic phase_merge_meets();
     longint age_before = merge_age_picks;
     longint turn_before = merge_turn_picks;
     longint free_before = merge_frees;
+    longint unpushed_before = unpushed_merges;
     $display("merge with an age pick, a turn, a free and a new ray");
     first_cycler = EPOCH_RAYS + 1;
+    for (int round = 0; round < 2; round++)
     for (int offset = 0; offset < PERIOD + 6; offset++) begin
       automatic longint merges_before;
       automatic int slot;
@@ -1389,7 +1433,8 @@ module tb_sched;
       idle_inputs();
       merges_before = merges;
       slot = idle_cycler();
-      drive_push(slot, 1'b1, 1'b0);
+      if (round == 0) drive_push(slot, 1'b1, 1'b0);
+      else drive_unpushed_ray();
       free_valid = 1'b1;
       free_slot  = '0;
       @(negedge clk);
@@ -1406,7 +1451,10 @@ module tb_sched;
              merge_age_picks - age_before, merge_turn_picks - turn_before, merge_frees - free_before);
     check(merge_age_picks > age_before, "merge meets: no age pick of the merged class at a merge");
     check(merge_turn_picks > turn_before, "merge meets: no turn for the merged class at a merge");
-    check(merge_frees - free_before == PERIOD + 6, "merge meets: a merged slot was not freed at its merge");
+    check(merge_frees - free_before == 2 * (PERIOD + 6),
+          "merge meets: a merged slot was not freed at its merge");
+    check(unpushed_merges - unpushed_before == PERIOD + 6,
+          "merge meets: a ray without a push merged no class");
   endtask
 
   // MERGE PICKS
@@ -1512,6 +1560,7 @@ module tb_sched;
     express_percent = 20;
     free_percent = 20;
     unpushed_percent = 10;
+    count_percent = 20;
     ready_percent = 50;
     random_traffic = 1'b1;
     repeat (5) begin
@@ -1571,12 +1620,13 @@ module tb_sched;
         lap_checks < 5000 || merges < 100 ||
         unpushed_frees < (SLOTS < 8 ? 100 : 1000) ||
         (SLOTS >= 8 && (burst_gap_checks < 4 || burst_chain_checks < 4)) ||
-        express_cycle_checks < 1000) begin
+        express_cycle_checks < 1000 || unpushed_advances < 50 || unpushed_merges < 20) begin
       $fatal(1, "FAIL: %0d errors, %0d picks, %0d age checks, %0d turns, %0d unpushed frees",
              errors, total_picks, age_checked, turn_picks, unpushed_frees,
              ", %0d merges, %0d class waits checked", merges, lap_checks,
              ", %0d burst gap checks, %0d burst chain checks, %0d express cycle checks",
-             burst_gap_checks, burst_chain_checks, express_cycle_checks);
+             burst_gap_checks, burst_chain_checks, express_cycle_checks,
+             ", %0d epochs and %0d merges on rays without a push", unpushed_advances, unpushed_merges);
     end
     $display(
         "PASS: %0d picks, %0d age checks, %0d turn picks, %0d bypasses, longest wait %0d, %0d unpushed frees",
@@ -1585,6 +1635,8 @@ module tb_sched;
              max_express_wait, express_cycle_checks, burst_gap_checks);
     $display("PASS: %0d merges, %0d waits checked in their class, at most %0d passed by their class",
              merges, lap_checks, longest_lap);
+    $display("PASS: %0d rays counted without a push, %0d epochs and %0d merges on them",
+             unpushed_rays, unpushed_advances, unpushed_merges);
     $finish;
   end
 

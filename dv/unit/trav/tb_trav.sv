@@ -41,6 +41,7 @@ module tb_trav;
   resume_cmd_t cmd;
   logic push_valid;
   sched_push_t push;
+  logic new_ray_valid;
   logic stack_op_valid;
   stack_op_t stack_op;
   logic stack_rsp_valid;
@@ -105,6 +106,7 @@ module tb_trav;
       .cmd            (cmd),
       .push_valid     (push_valid),
       .push           (push),
+      .new_ray_valid  (new_ray_valid),
       .stack_op_valid (stack_op_valid),
       .stack_op       (stack_op),
       .stack_rsp_valid(stack_rsp_valid),
@@ -446,6 +448,14 @@ module tb_trav;
   int unsigned checks = 0;
   int unsigned stack_log_events;
 
+  // New rays in order of acceptance, each to be counted once with the first
+  // entry it makes: its first push, or else its response.
+  slot_t new_taken[$];
+  tag_t new_tags[$];
+  int unsigned new_accepted;
+  int unsigned new_counted;
+  int unsigned new_unpushed;  // counted with a response alone
+
   // The monitor samples rst_n on the clock beside the design's asynchronous use.
   /* verilator lint_off SYNCASYNCNET */
   always @(posedge clk) begin
@@ -454,7 +464,38 @@ module tb_trav;
       tri_credits <= 0;
       xform_credits <= 0;
       stack_log_events <= 0;
+      new_taken.delete();
+      new_tags.delete();
+      new_accepted <= 0;
+      new_counted <= 0;
+      new_unpushed <= 0;
     end else begin
+      if (new_valid && new_ready) begin
+        new_taken.push_back(new_ray.slot);
+        new_tags.push_back(new_ray.tag);
+        new_accepted <= new_accepted + 1;
+      end
+      if (push_valid && push.first && !new_ray_valid) begin
+        fail($sformatf("first push of slot %0d without its new ray", push.req.slot));
+      end
+      if (new_ray_valid) begin
+        new_counted <= new_counted + 1;
+        if (new_taken.size() == 0) begin
+          fail("new ray counted with none accepted");
+        end else begin
+          automatic slot_t slot = new_taken.pop_front();
+          automatic tag_t tag = new_tags.pop_front();
+          if (push_valid) begin
+            if (!push.first || push.req.slot != slot) begin
+              fail($sformatf("new ray of slot %0d counted with push %p", slot, push));
+            end
+          end else if (!done_valid || done.slot != slot || done.tag != tag) begin
+            fail($sformatf("new ray of slot %0d counted without its push or response", slot));
+          end else begin
+            new_unpushed <= new_unpushed + 1;
+          end
+        end
+      end
       if (push_valid) seen_push.push_back(push);
       if (done_valid) seen_done.push_back(done);
       if (stack_op_valid) seen_op.push_back(stack_op);
@@ -1654,6 +1695,14 @@ module tb_trav;
 
     checks++;
     if (stack_log_events != 0) fail($sformatf("%0d stack log events", stack_log_events));
+
+    checks++;
+    if (new_accepted == 0 || new_counted != new_accepted || new_unpushed == 0) begin
+      fail($sformatf("%0d new rays accepted, %0d counted, %0d of them without a push", new_accepted,
+                     new_counted, new_unpushed));
+    end
+    $display("new rays: %0d accepted, %0d counted, %0d without a push", new_accepted, new_counted,
+             new_unpushed);
 
     checks++;
     if (box_credits != sent_box || tri_credits != sent_tri || xform_credits != sent_xform) begin
