@@ -1142,7 +1142,9 @@ N + 2 x ceil(N / 15) + 2 cycles, which is 294 cycles with 256 slots.
 Every other ready ray is picked by age. A ray takes the current age class
 when it takes a slot, and the class given to new rays moves on after every
 32 rays that take a slot, round eight classes. A ray that intake retires at
-once takes no slot and is not counted. When the class given to new rays
+once takes no slot and is not counted. A ray that takes a slot is counted
+when traversal control first acts on it, with its first push or, when it
+ends or answers with a candidate at once, with that response. When the class given to new rays
 moves on to a class that still holds rays (the oldest), those rays join the
 second-oldest class in the same cycle, which then becomes the oldest. Intake
 never waits, and rays that outlive a whole round gather in the oldest
