@@ -1144,11 +1144,11 @@ when it takes a slot, and the class given to new rays moves on after every
 32 rays that take a slot, round eight classes. A ray that intake retires at
 once takes no slot and is not counted. A ray that takes a slot is counted
 when traversal control first acts on it, with its first push or, when it
-ends or answers with a candidate at once, with that response. When the class given to new rays
-moves on to a class that still holds rays (the oldest), those rays join the
-second-oldest class in the same cycle, which then becomes the oldest. Intake
-never waits, and rays that outlive a whole round gather in the oldest
-class. The oldest class that holds a ready ray is
+ends or answers with a candidate at once, with that response. When the class
+given to new rays moves on to a class that still holds rays (the oldest),
+those rays join the second-oldest class in the same cycle, which then
+becomes the oldest. Intake never waits, and rays that outlive a whole round
+gather in the oldest class. The oldest class that holds a ready ray is
 picked first. Within a class the slots are picked in rotation, upward from
 the slot picked last and wrapping at the last slot. A class chooses its next
 slot when its previous choice is picked, or when it has no choice yet, so a
