@@ -453,7 +453,8 @@ the scheduler, intake and control. Seven faults were found, and each changed
 the plan. The same reading found no fault in the buffer's area in twelve
 register-file tiles, the release loop and the 64-way maximum at 384 MHz, the
 malformed mix, back-pressure with a full buffer, reset with rays buffered,
-mode writes under traffic, and the age-class merge.
+mode writes under traffic, and the age-class merge. The last two rows come
+from a reading of the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -534,3 +535,28 @@ mode writes under traffic, and the age-class merge.
        acceptance until its release or retirement.
      - ``make test``: case ``window_after_accept``; control unit test
        (PSLVERR while entries are claimed)
+   * - Every case starts with a ray whose root is procedural. It takes a
+       slot and answers with a candidate, and makes no first push. The bin
+       buffer counts it and the scheduler, which counted first pushes, does
+       not, so from then on every turn that ends on a multiple of 32
+       releases straddles two age classes (124 of 184 turns in
+       ``bench_bounce``).
+     - medium
+     - Traversal control marks the first step of every new ray, whatever
+       it does, and the scheduler's epoch counts that mark, so both count
+       the rays that take a slot.
+     - top-level monitor ``tb_turns`` in every case (the rays of one turn
+       take one class); scheduler unit test with rays counted without a
+       push and merges on them; traversal unit test (each new ray counted
+       once, in order); proofs ``sched order`` and the merge tasks
+   * - A ray reaches an empty buffer with a slot free in the cycle after
+       another ray's release. The RTL, the unit test's model and the cache
+       model put it in its bin, because a buffered release and a bypass
+       would meet at the output register, but the specification said it is
+       released at once.
+     - low
+     - The specification states the exception and the cycle from which a
+       turn can start on that ray. The cost is at most three cycles for
+       such a ray (two rays a run take the bypass in ``bench``).
+     - bin unit test (model of the rule); proof ``bin checks`` (idle slot
+       assertions)
