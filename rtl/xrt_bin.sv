@@ -28,12 +28,6 @@ module xrt_bin
   localparam int EPOCH_W = (EPOCH_RAYS > 1) ? $clog2(EPOCH_RAYS) : 1;
   localparam int SHIFT_W = 10;  // key shift, -230..278
 
-  // Free entries are found in groups of 16, padded to whole groups.
-  localparam int GROUP_SIZE = (DEPTH >= 16) ? 16 : (1 << INDEX_W);
-  localparam int GROUP_W = (GROUP_SIZE > 1) ? $clog2(GROUP_SIZE) : 1;
-  localparam int GROUPS = (DEPTH + GROUP_SIZE - 1) / GROUP_SIZE;
-  localparam int ENTRY_BITS = GROUPS * GROUP_SIZE;
-
   typedef logic [BIN_W-1:0] bin_t;
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -212,95 +206,20 @@ module xrt_bin
   end
 
   // FREE ENTRIES
-  // The group summaries are computed from the next free vector, so they
-  // always describe the vector as it is. A write takes the lowest free bit of
-  // the lowest group that has one.
-  logic [ENTRY_BITS-1:0] free;
-  logic [ENTRY_BITS-1:0] free_next;
-  logic [ENTRY_BITS-1:0] returned;
-  logic [GROUPS-1:0] group_any;
-  logic [GROUPS-1:0][GROUP_W-1:0] group_low;
-  logic [GROUPS-1:0] group_any_next;
-  logic [GROUPS-1:0][GROUP_W-1:0] group_low_next;
-  logic [GROUPS-1:0] group_pick;
+  logic [DEPTH-1:0] free;
 
-  function automatic logic [GROUP_W-1:0] lowest_index(logic [GROUP_SIZE-1:0] bits);
-    logic [GROUP_W-1:0] index;
-    index = '0;
-    for (int i = GROUP_SIZE - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        index = GROUP_W'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  // The next group summaries are prepared for the four cases of a take and
-  // a return in the group, so the release decision only selects among them.
-  always_comb begin
-    returned = ENTRY_BITS'(1) << release_index;
-
-    group_pick = group_any & (~group_any + GROUPS'(1));
-    write_index = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      if (group_pick[g]) begin
-        write_index |= index_t'(g * GROUP_SIZE + 32'(group_low[g]));
-      end
-    end
-
-    for (int g = 0; g < GROUPS; g++) begin
-      logic [GROUP_SIZE-1:0] bits;
-      logic [GROUP_SIZE-1:0] taken;
-      logic [GROUP_SIZE-1:0] back;
-      logic take;
-      logic give;
-      bits  = free[g*GROUP_SIZE+:GROUP_SIZE];
-      taken = bits & (bits - GROUP_SIZE'(1));
-      back  = returned[g*GROUP_SIZE+:GROUP_SIZE];
-      take  = write && group_pick[g];
-      give  = release_now && (back != '0);
-      case ({
-        take, give
-      })
-        2'b10: begin
-          free_next[g*GROUP_SIZE+:GROUP_SIZE] = taken;
-          group_any_next[g] = taken != '0;
-          group_low_next[g] = lowest_index(taken);
-        end
-        2'b11: begin
-          free_next[g*GROUP_SIZE+:GROUP_SIZE] = taken | back;
-          group_any_next[g] = 1'b1;
-          group_low_next[g] = lowest_index(taken | back);
-        end
-        2'b01: begin
-          free_next[g*GROUP_SIZE+:GROUP_SIZE] = bits | back;
-          group_any_next[g] = 1'b1;
-          group_low_next[g] = lowest_index(bits | back);
-        end
-        default: begin
-          free_next[g*GROUP_SIZE+:GROUP_SIZE] = bits;
-          group_any_next[g] = group_any[g];
-          group_low_next[g] = group_low[g];
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int e = 0; e < ENTRY_BITS; e++) begin
-        free[e] <= e < DEPTH;
-      end
-      for (int g = 0; g < GROUPS; g++) begin
-        group_any[g] <= g * GROUP_SIZE < DEPTH;
-      end
-      group_low <= '0;
-    end else begin
-      free <= free_next;
-      group_any <= group_any_next;
-      group_low <= group_low_next;
-    end
-  end
+  xrt_alloc #(
+      .ENTRIES(DEPTH),
+      .INDEX_W(INDEX_W)
+  ) u_alloc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take      (write),
+      .take_index(write_index),
+      .give      (release_now),
+      .give_index(release_index),
+      .free      (free)
+  );
 
   // LISTS
   // A ray is appended at the tail of its bin and leaves from the head. The
@@ -593,7 +512,7 @@ module xrt_bin
   assert property (@(posedge clk) disable iff (!rst_n) count_total + free_total == count_t'(DEPTH))
   else $error("%0d rays in bins and %0d free entries", count_total, free_total);
 
-  assert property (@(posedge clk) disable iff (!rst_n) listed_q == ~free[DEPTH-1:0])
+  assert property (@(posedge clk) disable iff (!rst_n) listed_q == ~free)
   else $error("an entry is both free and in a list, or neither");
 
   assert property (@(posedge clk) disable iff (!rst_n) held == count_total && held == listed_total)
@@ -602,29 +521,17 @@ module xrt_bin
   assert property (@(posedge clk) disable iff (!rst_n) walked == listed_q)
   else $error("an entry in use is in no list");
 
-  if (ENTRY_BITS > DEPTH) begin : g_pad_check
-    assert property (@(posedge clk) disable iff (!rst_n) free[ENTRY_BITS-1:DEPTH] == '0)
-    else $error("free bit beyond the buffer");
-  end
-
-  // Checks of each bin and each free group, gathered into one vector each
-  // to keep the simulation fast at full size
-  logic [  BINS-1:0] count_ok;
-  logic [  BINS-1:0] single_ok;
-  logic [  BINS-1:0] list_ok;
-  logic [GROUPS-1:0] summary_ok;
+  // Checks of each bin, gathered into one vector each to keep the
+  // simulation fast at full size. The allocator checks its own free groups.
+  logic [BINS-1:0] count_ok;
+  logic [BINS-1:0] single_ok;
+  logic [BINS-1:0] list_ok;
 
   always_comb begin
     for (int b = 0; b < BINS; b++) begin
       count_ok[b]  = filled[b] == (count[b] != '0);
       single_ok[b] = count[b] != count_t'(1) || head[b] == tail[b];
       list_ok[b]   = owned[b] == count[b] && walk_ok[b];
-    end
-    for (int g = 0; g < GROUPS; g++) begin
-      logic [GROUP_SIZE-1:0] bits;
-      bits = free[g*GROUP_SIZE+:GROUP_SIZE];
-      summary_ok[g] = group_any[g] == (bits != '0) && (!group_any[g] ||
-          (bits[group_low[g]] && (bits & ((GROUP_SIZE'(1) << group_low[g]) - 1'b1)) == '0));
     end
   end
 
@@ -636,9 +543,6 @@ module xrt_bin
 
   assert property (@(posedge clk) disable iff (!rst_n) list_ok == '1)
   else $error("bins %h: count, entries owned and list walk disagree", ~list_ok);
-
-  assert property (@(posedge clk) disable iff (!rst_n) summary_ok == '1)
-  else $error("free groups %h: summary is stale", ~summary_ok);
 
   // writes and releases
   assert property (@(posedge clk) disable iff (!rst_n) !in_valid || free_total > count_t'(stage_valid))

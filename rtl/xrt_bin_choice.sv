@@ -31,24 +31,18 @@ module xrt_bin_choice
   localparam int SPAN = 2 * BINS;
   localparam int GROUP = (SPAN >= 16) ? 8 : SPAN;
   localparam int GROUPS = SPAN / GROUP;
+  localparam int LOWEST_W = (GROUP > GROUPS) ? GROUP : GROUPS;
 
-  // Lowest set bit of each vector, the earlier bits ORed over in log steps
-  function automatic logic [GROUP-1:0] lowest_in_group(logic [GROUP-1:0] bits);
-    logic [GROUP:0] seen;
+  // Lowest set bit, the earlier bits ORed over in log steps. A narrower
+  // vector is passed zero-extended, and the steps past its width shift only
+  // zeros into it.
+  function automatic logic [LOWEST_W-1:0] lowest_set(logic [LOWEST_W-1:0] bits);
+    logic [LOWEST_W:0] seen;
     seen = {bits, 1'b0};
-    for (int span = 1; span < GROUP; span = span * 2) begin
+    for (int span = 1; span < LOWEST_W; span = span * 2) begin
       seen = seen | (seen << span);
     end
-    return bits & ~seen[GROUP-1:0];
-  endfunction
-
-  function automatic logic [GROUPS-1:0] lowest_group(logic [GROUPS-1:0] bits);
-    logic [GROUPS:0] seen;
-    seen = {bits, 1'b0};
-    for (int span = 1; span < GROUPS; span = span * 2) begin
-      seen = seen | (seen << span);
-    end
-    return bits & ~seen[GROUPS-1:0];
+    return bits & ~seen[LOWEST_W-1:0];
   endfunction
 
   logic [BINS-1:0] overdue;
@@ -70,7 +64,7 @@ module xrt_bin_choice
     for (int g = 0; g < GROUPS; g++) begin
       logic [GROUP-1:0] pick;
       group_hit[g] = search[g*GROUP+:GROUP] != '0;
-      pick = lowest_in_group(search[g*GROUP+:GROUP]);
+      pick = GROUP'(lowest_set(LOWEST_W'(search[g*GROUP+:GROUP])));
       group_bin[g] = '0;
       group_head[g] = '0;
       for (int m = 0; m < GROUP; m++) begin
@@ -80,7 +74,7 @@ module xrt_bin_choice
         end
       end
     end
-    group_first  = lowest_group(group_hit);
+    group_first  = GROUPS'(lowest_set(LOWEST_W'(group_hit)));
     overdue_bin  = '0;
     overdue_head = '0;
     for (int g = 0; g < GROUPS; g++) begin
@@ -99,17 +93,21 @@ module xrt_bin_choice
   localparam int QUAD_LEVELS = BIN_W / 2;
   localparam int QUAD_ROOTS = BINS >> (2 * QUAD_LEVELS);  // 1, or 2 for a last pair
 
-  count_t best_count[BINS];
-  bin_t   best_bin  [BINS];
-  index_t best_head [BINS];
+  typedef struct packed {
+    count_t count;
+    bin_t   bin;
+    index_t head;
+  } best_t;
+
+  best_t  best      [BINS];
   bin_t   full_bin;
   index_t full_head;
 
   always_comb begin
     for (int b = 0; b < BINS; b++) begin
-      best_count[b] = count[b];
-      best_bin[b]   = bin_t'(b);
-      best_head[b]  = head[b];
+      best[b].count = count[b];
+      best[b].bin   = bin_t'(b);
+      best[b].head  = head[b];
     end
     for (int level = 0; level < QUAD_LEVELS; level++) begin
       for (int n = 0; n < (BINS >> (2 * level + 2)); n++) begin
@@ -118,18 +116,14 @@ module xrt_bin_choice
           wins[m] = 1'b1;
           for (int k = 0; k < 4; k++) begin
             if (k < m) begin
-              wins[m] &= best_count[4*n+m] > best_count[4*n+k];
+              wins[m] &= best[4*n+m].count > best[4*n+k].count;
             end else if (k > m) begin
-              wins[m] &= !(best_count[4*n+k] > best_count[4*n+m]);
+              wins[m] &= !(best[4*n+k].count > best[4*n+m].count);
             end
           end
         end
-        best_count[n] = (wins[0] ? best_count[4*n] : '0) | (wins[1] ? best_count[4*n+1] : '0) |
-            (wins[2] ? best_count[4*n+2] : '0) | (wins[3] ? best_count[4*n+3] : '0);
-        best_bin[n] = (wins[0] ? best_bin[4*n] : '0) | (wins[1] ? best_bin[4*n+1] : '0) |
-            (wins[2] ? best_bin[4*n+2] : '0) | (wins[3] ? best_bin[4*n+3] : '0);
-        best_head[n] = (wins[0] ? best_head[4*n] : '0) | (wins[1] ? best_head[4*n+1] : '0) |
-            (wins[2] ? best_head[4*n+2] : '0) | (wins[3] ? best_head[4*n+3] : '0);
+        best[n] = (wins[0] ? best[4*n] : '0) | (wins[1] ? best[4*n+1] : '0) |
+            (wins[2] ? best[4*n+2] : '0) | (wins[3] ? best[4*n+3] : '0);
       end
     end
   end
@@ -137,12 +131,12 @@ module xrt_bin_choice
   if (QUAD_ROOTS == 2) begin : g_last_pair
     logic upper;
 
-    assign upper = best_count[1] > best_count[0];
-    assign full_bin = upper ? best_bin[1] : best_bin[0];
-    assign full_head = upper ? best_head[1] : best_head[0];
+    assign upper = best[1].count > best[0].count;
+    assign full_bin = upper ? best[1].bin : best[0].bin;
+    assign full_head = upper ? best[1].head : best[0].head;
   end else begin : g_last_quad
-    assign full_bin  = best_bin[0];
-    assign full_head = best_head[0];
+    assign full_bin  = best[0].bin;
+    assign full_head = best[0].head;
   end
 
   // CHOICE

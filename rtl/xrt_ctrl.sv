@@ -5,7 +5,7 @@ module xrt_ctrl
     parameter xrt_cfg_t CFG = XRT_CFG_DEFAULT,
     parameter type apb_req_t = xrt_pkg::apb_req_t,
     parameter type apb_rsp_t = xrt_pkg::apb_rsp_t,
-    localparam int BIN_CLAIM_W = $clog2(CFG.bin_depth + 1)
+    localparam int BIN_CLAIM_W = bin_claim_w(CFG.bin_depth)
 ) (
     input  logic                         clk,
     input  logic                         rst_n,

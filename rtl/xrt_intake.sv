@@ -5,7 +5,7 @@ module xrt_intake
 #(
     parameter xrt_cfg_t CFG = XRT_CFG_DEFAULT,
     parameter type ray_req_t = xrt_pkg::ray_req_t,
-    localparam int BIN_CLAIM_W = $clog2(CFG.bin_depth + 1)
+    localparam int BIN_CLAIM_W = bin_claim_w(CFG.bin_depth)
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -33,11 +33,6 @@ module xrt_intake
 
   localparam int NUM_SLOTS = int'(CFG.num_slots);
   localparam int BIN_DEPTH = int'(CFG.bin_depth);
-  localparam int GROUP_SIZE = 16;
-  localparam int GROUP_W = $clog2(GROUP_SIZE);
-  localparam int GROUPS = (NUM_SLOTS + GROUP_SIZE - 1) / GROUP_SIZE;
-  localparam int GROUP_INDEX_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
-  localparam int SLOT_BITS = GROUPS * GROUP_SIZE;
 
   // Cycles from the release register to the allocate stage: reciprocal,
   // select, shear multiply, conversion.
@@ -387,84 +382,28 @@ module xrt_intake
   );
 
   // ALLOCATE
-  // The group summaries always describe free_slots as it is now, because they
-  // are computed from its next value. Only the group that gives up a slot
-  // changes, and only by losing its lowest free bit.
   logic alloc_valid;
   side_t alloc_side;
   xf_t [2:0] alloc_rcp;
-  logic [SLOT_BITS-1:0] free_slots;
-  logic [SLOT_BITS-1:0] free_onehot;
-  logic [GROUPS-1:0] group_any;
-  logic [GROUPS-1:0][GROUP_W-1:0] group_low;
-  logic [GROUPS-1:0] group_pick;
-  logic [GROUP_INDEX_W-1:0] pick_index;
   slot_t alloc_slot;
-  logic [SLOT_BITS-1:0] free_next;
-  logic [GROUPS-1:0] group_any_next;
-  logic [GROUPS-1:0][GROUP_W-1:0] group_low_next;
+  logic [NUM_SLOTS-1:0] free_slots;
 
   assign alloc_valid = good_pipe[ALLOC_STAGE-1];
   assign alloc_side  = side_pipe[ALLOC_STAGE-1];
   assign alloc_rcp   = rcp_pipe[RCP_DELAY-1];
 
-  function automatic logic [GROUP_W-1:0] lowest_index(logic [GROUP_SIZE-1:0] bits);
-    logic [GROUP_W-1:0] index;
-    index = '0;
-    for (int i = GROUP_SIZE - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        index = GROUP_W'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  always_comb begin
-    free_onehot = free_valid ? SLOT_BITS'(1) << free_slot : '0;
-
-    group_pick  = group_any & (~group_any + GROUPS'(1));
-    pick_index  = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      if (group_pick[g]) begin
-        pick_index = GROUP_INDEX_W'(g);
-      end
-    end
-    alloc_slot = slot_t'({pick_index, group_low[pick_index]});
-
-    for (int g = 0; g < GROUPS; g++) begin
-      logic [GROUP_SIZE-1:0] kept;
-      logic [GROUP_SIZE-1:0] taken;
-      kept = free_slots[g*GROUP_SIZE+:GROUP_SIZE] | free_onehot[g*GROUP_SIZE+:GROUP_SIZE];
-      taken = (free_slots[g*GROUP_SIZE+:GROUP_SIZE] &
-               (free_slots[g*GROUP_SIZE+:GROUP_SIZE] - GROUP_SIZE'(1))) |
-          free_onehot[g*GROUP_SIZE+:GROUP_SIZE];
-      if (alloc_valid && group_pick[g]) begin
-        free_next[g*GROUP_SIZE+:GROUP_SIZE] = taken;
-        group_any_next[g] = taken != '0;
-        group_low_next[g] = lowest_index(taken);
-      end else begin
-        free_next[g*GROUP_SIZE+:GROUP_SIZE] = kept;
-        group_any_next[g] = kept != '0;
-        group_low_next[g] = lowest_index(kept);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < SLOT_BITS; s++) begin
-        free_slots[s] <= s < NUM_SLOTS;
-      end
-      for (int g = 0; g < GROUPS; g++) begin
-        group_any[g] <= g * GROUP_SIZE < NUM_SLOTS;
-      end
-      group_low <= '0;
-    end else begin
-      free_slots <= free_next;
-      group_any  <= group_any_next;
-      group_low  <= group_low_next;
-    end
-  end
+  xrt_alloc #(
+      .ENTRIES(NUM_SLOTS),
+      .INDEX_W(SLOT_W)
+  ) u_alloc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take      (alloc_valid),
+      .take_index(alloc_slot),
+      .give      (free_valid),
+      .give_index(free_slot),
+      .free      (free_slots)
+  );
 
   // WORLD RECORD AND NEW RAY
   ray_rec_t alloc_rec;
@@ -581,22 +520,22 @@ module xrt_intake
   ));
 
   slot_count_t free_total;
-  logic [SLOT_BITS-1:0] alloc_bit;
-  logic [SLOT_BITS-1:0] free_bit;
+  logic [NUM_SLOTS-1:0] alloc_bit;
+  logic [NUM_SLOTS-1:0] free_bit;
 
-  assign alloc_bit = SLOT_BITS'(1) << alloc_slot;
-  assign free_bit  = SLOT_BITS'(1) << free_slot;
+  assign alloc_bit = NUM_SLOTS'(1) << alloc_slot;
+  assign free_bit  = NUM_SLOTS'(1) << free_slot;
 
   always_comb begin
     free_total = '0;
-    for (int s = 0; s < SLOT_BITS; s++) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
       free_total = free_total + slot_count_t'(free_slots[s]);
     end
   end
 
   // A released ray finds a free slot, because its claim was taken below the
   // slot count.
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> group_any != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_slots != '0);
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid |-> in_use < slot_count_t'(NUM_SLOTS));
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -631,13 +570,6 @@ module xrt_intake
       ray_valid && !ray_ready |=> ray_valid && $stable(
       ray
   ));
-  for (genvar g = 0; g < GROUPS; g++) begin : g_group_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-        group_any[g] == (free_slots[g*GROUP_SIZE+:GROUP_SIZE] != '0));
-    assert property (@(posedge clk) disable iff (!rst_n)
-        group_any[g] |-> free_slots[g*GROUP_SIZE+32'(group_low[g])] &&
-        (free_slots[g*GROUP_SIZE+:GROUP_SIZE] & ((GROUP_SIZE'(1) << group_low[g]) - 1'b1)) == '0);
-  end
 
   // Ready stays low in reset, checked without the disable condition.
   always @(posedge clk) begin

@@ -660,6 +660,11 @@ package xrt_pkg;
   localparam int BIN_SKIP_W = 4;
   localparam int CELL_EXP_W = 8;
 
+  // Width of the count of claimed bin buffer entries, 0 to the depth
+  function automatic int bin_claim_w(int unsigned depth);
+    return $clog2(depth + 1);
+  endfunction
+
   typedef enum logic [1:0] {
     BIN_OFF = 2'd0,
     BIN_CELL = 2'd1,

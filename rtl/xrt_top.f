@@ -9,6 +9,7 @@ rtl/xrt_fetch_replay.sv
 rtl/xrt_fetch.sv
 rtl/xrt_mem_port.sv
 -f rtl/xrt_box.f
+rtl/xrt_alloc.sv
 rtl/xrt_bin_choice.sv
 rtl/xrt_bin.sv
 rtl/xrt_intake.sv

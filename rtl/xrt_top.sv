@@ -36,7 +36,7 @@ module xrt_top
 
   // REGISTERS
 
-  localparam int BIN_CLAIM_W = $clog2(CFG.bin_depth + 1);
+  localparam int BIN_CLAIM_W = bin_claim_w(CFG.bin_depth);
 
   regs_t regs;
   bin_regs_t bin_regs;

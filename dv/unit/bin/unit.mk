@@ -1,6 +1,6 @@
 BIN_BUILD := $(BUILD)/unit/bin
-BIN_RTL := rtl/xrt_fp_pkg.sv rtl/xrt_pkg.sv -f $(SIM_F) rtl/xrt_ram_1r1w.sv rtl/xrt_bin_choice.sv \
-	rtl/xrt_bin.sv
+BIN_RTL := rtl/xrt_fp_pkg.sv rtl/xrt_pkg.sv -f $(SIM_F) rtl/xrt_ram_1r1w.sv rtl/xrt_alloc.sv \
+	rtl/xrt_bin_choice.sv rtl/xrt_bin.sv
 BIN_TB := dv/unit/bin/tb_bin.sv
 # The testbench keeps its model in plain procedural code, so lint rules for
 # synthesizable code are off for it.
@@ -22,11 +22,11 @@ BIN_SEEDS_tiny := 4
 # where the RAM starts unknown, and the proof harness on random stimulus,
 # where its properties run as concurrent assertions
 BIN_FOUR_STATE_SIZES := tiny default
-BIN_FV_SOURCES := rtl/xrt_fp_pkg.sv rtl/xrt_pkg.sv rtl/xrt_ram_1r1w.sv rtl/xrt_bin_choice.sv \
-	rtl/xrt_bin.sv dv/formal/xrt_fv_bin.sv
+BIN_FV_SOURCES := rtl/xrt_fp_pkg.sv rtl/xrt_pkg.sv rtl/xrt_ram_1r1w.sv rtl/xrt_alloc.sv \
+	rtl/xrt_bin_choice.sv rtl/xrt_bin.sv dv/formal/xrt_fv_bin.sv
 BIN_FV_SETS := order bound
-BIN_FV_DEFINES_order := +define+FV_FLOW +define+FV_ORDER
-BIN_FV_DEFINES_bound := +define+FV_BOUND
+BIN_FV_DEFINES_order := +define+FV_FLOW +define+FV_ORDER +define+FV_CHECKS
+BIN_FV_DEFINES_bound := +define+FV_BOUND +define+FV_CHECKS
 BIN_FV_SEEDS := 1 2
 
 UNIT_TESTS += test-bin

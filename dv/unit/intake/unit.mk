@@ -1,6 +1,6 @@
 INTAKE_BUILD := $(BUILD)/unit/intake
 INTAKE_RTL := -f rtl/xrt_fp.f rtl/xrt_pkg.sv -f rtl/xrt_macros_sim.f rtl/xrt_fifo.sv rtl/xrt_ram_1r1w.sv \
-	rtl/xrt_bin_choice.sv rtl/xrt_bin.sv rtl/xrt_intake.sv
+	rtl/xrt_alloc.sv rtl/xrt_bin_choice.sv rtl/xrt_bin.sv rtl/xrt_intake.sv
 INTAKE_DPI := dv/unit/intake/intake_ref.c dv/unit/box/xf_ref.c
 
 # The packages hold items that this unit alone never uses. Lint of the whole
