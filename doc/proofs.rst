@@ -260,10 +260,31 @@ harness's bin and a mark, so the RAM holds only what the checks read.
 - The performance outputs may pulse in the cycle of their event or in the
   next one, since the interface specification does not fix that cycle. The
   unit pulses in the next cycle.
-- ``xrt_bin`` checks its own counts, lists, free entries, turn rules and
-  choice in simulation code that the proof front end does not read, so
-  none of those checks is part of these proofs. They run in every unit test
-  run. The ``flow`` task proves the counts as the ports show them.
+- The ``checks`` task proves the unit's own assertions: those of
+  ``xrt_bin`` on its counts, lists, free entries, turn rules, idle slots,
+  output timing and choice, the summary check of its free-entry allocator
+  and the address checks of its RAM. They lie in blocks that synthesis
+  leaves out, and read_slang defines SYNTHESIS itself unless it is given
+  ``--no-synthesis-define``, so this task alone reads the sources without
+  it. The other bin tasks read the unit as synthesis does. The allocator's
+  check of free bits past the last entry does not exist at 4 entries, which
+  fill one group exactly.
+- For k-induction the ``checks`` task adds two harness invariants, which
+  are proved with the rest. The harness's shadow of the input stage and the
+  buffer equals the unit's ``stage_valid`` and ``held``, because the offer
+  rule counts claims at the ports while the unit checks its free entries.
+  The head kept for a turn in progress, or for a choice made after a cycle
+  without a claim, is the head of its bin, because a slot that stays busy
+  can leave a wrong head unread for any number of cycles. smtbmc with yices
+  proves the task with a base case of 20 cycles. From reset that reaches a
+  full buffer and several turns, so a fault that shows within 20 cycles
+  gives a trace from reset rather than a failed induction step. abc pdr
+  proves the same assertions without the invariants, but took 340 s.
+- With the turn start held back until the output register is empty
+  (``start_ready`` also gated by ``out_valid``), a slot is left idle for two
+  cycles after each turn. The ``checks`` task fails on such a copy at
+  cycle 7, on the two idle-slot assertions, while ``flow``, ``order``,
+  ``bound`` and ``cover`` pass on it.
 - The ``order`` and ``bound`` tasks are bounded checks from reset. On
   ``order`` abc pdr was still at frame 8 or 9 after 5 to 15 minutes in
   three runs, and at frame 7 after 3 minutes at 2 bins. On ``bound`` it was
@@ -325,6 +346,21 @@ harness's bin and a mark, so the RAM holds only what the checks read.
      - abc bmc3
      - no failure
      - 16 cycles
+   * - The assertions of ``xrt_bin`` hold. The rays in the bins and the free
+       entries add up to the 4 entries, each entry is either free or in
+       exactly one list, and each list runs from its head through as many
+       entries of its own bin as it counts, ending at its tail. The
+       allocator's summary names the lowest free entry. A write takes a free
+       entry, and a release takes the head of a bin that holds a ray. A turn
+       never passes the epoch boundary, a free slot is never left idle during
+       a turn or for two cycles while the buffer holds a ray, the output
+       follows its claim, and every turn goes to the bin the choice rule
+       gives. The RAM is addressed within its words.
+     - ``bin`` ``checks``
+     - 4 entries, 4 bins, epoch 4
+     - k-induction
+     - proved
+     - unbounded
 
 The bin tasks were run on their own with SymbiYosys, two side by side on a
 machine with a load of about 10 on 8 cores:
@@ -340,19 +376,23 @@ machine with a load of about 10 on 8 cores:
    * - ``flow``
      - unbounded
      - pass
-     - 32 s
+     - 24 s
    * - ``order``
      - 14
      - pass
-     - 185 s
+     - 189 s
    * - ``bound``
      - 16
      - pass
-     - 41 s
+     - 50 s
    * - ``cover``
      - 40
      - pass
-     - 2 s
+     - 3 s
+   * - ``checks``
+     - unbounded (base case 20)
+     - pass
+     - 80 s
 
 Results
 -------
@@ -602,12 +642,13 @@ Results
      - no failure
      - 21 cycles
 
-``make formal`` runs 41 tasks. The ten stack proof tasks are bounded at
-the depths in the table, and every other task is an unbounded proof or a
-cover task. Its last full run passed all 27 tasks it had before the window
-tasks were added. The stack tasks were since run on their own with
-SymbiYosys, at most three side by side on a machine shared with other jobs
-(a load of 2 to 13 on 8 cores), and every one passed. Their times were:
+``make formal`` runs 46 tasks. The ten stack proof tasks and the bin
+``order`` and ``bound`` tasks are bounded at the depths in the tables, and
+every other task is an unbounded proof or a cover task. Its last full run
+passed all 27 tasks it had before the window tasks were added. The stack
+tasks were since run on their own with SymbiYosys, at most three side by
+side on a machine shared with other jobs (a load of 2 to 13 on 8 cores), and
+every one passed. Their times were:
 
 .. list-table::
    :header-rows: 1

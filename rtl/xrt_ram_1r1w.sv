@@ -106,8 +106,14 @@ module xrt_ram_1r1w #(
 
 `ifndef SYNTHESIS
   // ASSERTIONS
-  assert property (@(posedge clk) ren |-> !$isunknown(raddr) && (32'(raddr) < WORDS));
-  assert property (@(posedge clk) wen |-> !$isunknown(waddr) && (32'(waddr) < WORDS));
+  // One expression each, because the proof front end reads neither
+  // implications nor $isunknown. An enable other than 1 passes, as an
+  // unknown antecedent does, and an address with an unknown bit fails,
+  // because its a ^ a is then not all zero.
+  assert property (@(posedge clk)
+      ren !== 1'b1 || ((raddr ^ raddr) === '0 && (32'(raddr) < WORDS)));
+  assert property (@(posedge clk)
+      wen !== 1'b1 || ((waddr ^ waddr) === '0 && (32'(waddr) < WORDS)));
 `endif
 
 endmodule

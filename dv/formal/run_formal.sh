@@ -35,6 +35,7 @@ return cover
 sched order
 sched progress
 sched order_epoch1
+bin checks
 sched progress_epoch1
 sched cover
 sched merge_slots8
@@ -62,7 +63,8 @@ bin cover
 # The stack tasks are bounded checks: order 15 cycles, order_quiet 21,
 # entries 17, entries_quiet 21, window 14, window_quiet 21, order_window 15,
 # entries_window 17, window_entry 15, window_log 21. The bin tasks order and
-# bound are bounded checks of 14 and 16 cycles.
+# bound are bounded checks of 14 and 16 cycles. The bin checks task is proved
+# by k-induction after a base case of 20 cycles.
 
 run_task() {
   local harness=$1 task=$2 name=$1_$2 start rc status

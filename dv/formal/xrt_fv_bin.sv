@@ -426,6 +426,26 @@ module xrt_fv_bin
   assert property (@(posedge clk) place_ok);
 `endif
 
+`ifdef FV_CHECKS
+  // UNIT INVARIANTS
+  // The properties of this task are the unit's own assertions. k-induction
+  // also needs the shadow tied to the unit, and the head held for a turn or
+  // a choice tied to the head of its bin, which a stalled slot can leave
+  // unread for any number of cycles.
+  logic shadow_ok;
+  logic heads_ok;
+
+  assign shadow_ok = !rst_n || (held_h == u_bin.held && stage_h == u_bin.stage_valid
+      && claimed_h == (COUNT_W + 1)'(held_h) + (COUNT_W + 1)'(stage_h));
+  assign heads_ok = !rst_n
+      || ((!u_bin.turn_active || u_bin.turn_head == u_bin.head[u_bin.turn_bin])
+      && (u_bin.turn_active || u_bin.claimed || !u_bin.choice_valid
+          || u_bin.choice_head == u_bin.head[u_bin.choice_bin]));
+
+  assert property (@(posedge clk) shadow_ok);
+  assert property (@(posedge clk) heads_ok);
+`endif
+
 `ifdef FV_COVER
   // REACHABILITY
 
