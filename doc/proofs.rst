@@ -37,9 +37,8 @@ Reductions
   (``progress_regs4``), but the order task does not finish within 600 s.
   A merge of age classes with a candidate in each of the two classes needs
   three live slots, so the scheduler's cover task ``cover_slots4`` runs at
-  4 slots with one ray an epoch. It reaches a merge at cycle 10, a merge
-  while the pick takes the merged class at 11 and a merge with two
-  candidates at 14. The age class properties are also proved at 4 and
+  4 slots with one ray an epoch. It reaches every merge point, the merge
+  with two candidates included, by cycle 10. The age class properties are also proved at 4 and
   8 slots by k-induction (section Scheduler). The pick and the starvation
   bound are proved at 2 slots only, because the order task at 4 slots did
   not finish within 600 s.
@@ -185,8 +184,8 @@ configuration.
 Scheduler
 ~~~~~~~~~
 
-The scheduler harness drives pushes, frees and the fetch unit's ready as
-traversal control and the fetch unit do, and keeps a shadow of each slot's
+The scheduler harness drives pushes, frees, the count of new rays and the
+fetch unit's ready as traversal control and the fetch unit do, and keeps a shadow of each slot's
 state and of the age order. The unit runs with a starvation period of 4 and
 an express FIFO of 2. The ``order`` and ``progress`` tasks and their
 ``_epoch1`` versions run at 2 slots on abc pdr. A merge with a candidate in
@@ -762,9 +761,14 @@ a load of 4 to 6 on 8 cores. All 13 passed:
      - pass
      - 2 s
 
-The ``sched`` tasks were run on their own with SymbiYosys once the
-``merge`` tasks had been added, two side by side on a machine with a load
-of 9 to 12 on 8 cores. All 9 passed. A cover task stops once it has reached
+The count of new rays comes with every first push, with no later push, and
+alone in some cycles without a push, as for a ray that ends or answers with
+a candidate at once. The age shadow counts it, and after an epoch advance
+without a push the new class must be empty.
+
+The ``sched`` tasks were run on their own with SymbiYosys once the count of
+new rays had been added, three side by side on a busy machine. All 9
+passed. A cover task stops once it has reached
 every cover point, so its time does not depend on its depth.
 
 .. list-table::
@@ -778,43 +782,44 @@ every cover point, so its time does not depend on its depth.
    * - ``order``
      - unbounded
      - pass
-     - 89 s
+     - 31 s
    * - ``progress``
      - unbounded
      - pass
-     - 84 s
+     - 24 s
    * - ``order_epoch1``
      - unbounded
      - pass
-     - 76 s
+     - 33 s
    * - ``progress_epoch1``
      - unbounded
      - pass
-     - 45 s
+     - 27 s
    * - ``merge_slots4``
      - unbounded (induction over 3 cycles)
      - pass
-     - 9 s
+     - 5 s
    * - ``merge_slots4_epoch2``
      - unbounded (induction over 3 cycles)
      - pass
-     - 12 s
+     - 5 s
    * - ``merge_slots8``
      - unbounded (induction over 3 cycles)
      - pass
-     - 37 s
+     - 18 s
    * - ``cover``
-     - 40, last point reached at cycle 24
+     - 40, last point reached at cycle 11
      - pass
-     - 116 s
+     - 6 s
    * - ``cover_slots4``
-     - 40, last point reached at cycle 14
+     - 40, last point reached at cycle 10
      - pass
-     - 97 s
+     - 12 s
 
 At 2 slots the ``cover`` task reaches an express push beside a pick at
-cycle 3, a free at 4, a pick after three others at 9, and a merge and a
-merge in the cycle of an age pick of the merged class at 24. Both cover
+cycle 3, a free at 4, a pick after three others at 9, and the merges by
+cycle 11. A merge came at cycle 24 before the count of new rays was an input
+of its own, because every epoch then needed pushes. Both cover
 tasks run on smtbmc with bitwuzla. With yices they took 428 s (``cover``)
 and 678 s (``cover_slots4``) on the same harness under a load of about 20.
 
