@@ -859,6 +859,25 @@ module tb_top;
       .starve_pick    (u_dut.u_sched.take_starve)
   );
 
+  // age classes of the bin turns
+  tb_turns #(
+      .EPOCH_RAYS(XRT_CFG_DEFAULT.epoch_rays)
+  ) u_turns (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .claim        (u_dut.u_intake.u_bin.claim),
+      .turn_start   (u_dut.u_intake.u_bin.start),
+      .bypass       (u_dut.u_intake.u_bin.bypass),
+      .out_valid    (u_dut.u_intake.u_bin.out_valid),
+      .out_tag      (u_dut.u_intake.u_bin.out_entry.tag),
+      .decide_valid (u_dut.u_trav.t1_valid),
+      .decide_action(u_dut.u_trav.t1_action),
+      .decide_new   (u_dut.u_trav.t1_new),
+      .push_valid   (u_dut.sched_push_valid),
+      .push         (u_dut.sched_push),
+      .push_class   (u_dut.u_sched.new_class)
+  );
+
   // ready to pick at the scheduler
   tb_waits u_waits (
       .clk       (clk),
