@@ -60,7 +60,7 @@ UNIT_VERILATOR_FLAGS += $(COV_FLAGS)
 TB_VFLAGS += $(COV_FLAGS)
 endif
 
-.PHONY: ci lint test elab coverage formal mutants model synth clean
+.PHONY: ci lint test elab coverage formal mutants build-check model synth clean
 
 # CI
 # The checks run side by side under one job limit, each into its own log, and
@@ -68,7 +68,7 @@ endif
 # cases of the coverage check are the longest chain, so coverage starts first,
 # and the proofs and mutants run at a lower priority on the cores that it
 # leaves idle.
-CI_CHECKS := lint elab coverage formal mutants
+CI_CHECKS := lint elab coverage formal mutants build-check
 CI_LOW_PRIORITY := formal mutants
 CI_LOGS := $(BUILD)/ci
 ci:
@@ -91,6 +91,11 @@ echo "$$? $$(($$(date +%s) - start))" > $@
 endef
 
 $(CI_LOGS)/%.rc: PRIORITY = $(if $(filter $*,$(CI_LOW_PRIORITY)),nice -n 10)
+
+# The build check compares the plain build with the case logs that the
+# coverage check leaves, so it waits for them.
+$(CI_LOGS)/build-check.rc: $(CI_LOGS)/coverage.rc
+$(CI_LOGS)/build-check.rc: export BC_INSTR_LOGS = $(abspath $(COV_BUILD)/tb)
 $(CI_LOGS)/%.rc:
 	$(logged_run)
 

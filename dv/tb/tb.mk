@@ -22,7 +22,8 @@ TB_CASES ?= blas_opaque blas_random zero_dir_planes ancestor_loop bad_rays windo
             orient_mixed orient_rotations orient_thin orient_motion orient_bad_nodes orient_reset_traffic \
             orient_resume_evicted orient_planes \
             bin_off_random bin_octant_random bin_backpressure bin_reset_traffic bin_writes bin_one_cell \
-            bin_every_cell bin_malformed window_after_accept
+            bin_every_cell bin_malformed window_after_accept \
+            bin_order_cell bin_order_octant bin_order_skip bin_order_writes bin_order_reset
 TB_TARGET_CASES ?= bench bench_malformed bench_wide bench_motion bench_thin bench_thin_aabb bench_off \
                    bench_bounce bench_bounce_off
 TB_BENCH ?= bench_blas bench bench_malformed bench_wide bench_motion bench_thin bench_thin_aabb bench_off \
@@ -38,6 +39,7 @@ TB_CFLAGS := -std=gnu11 -O2 -g -Wall -Wextra -ffp-contract=off $(if $(TB_RING_ON
 TB_REF_SRC := dv/ref/xrt_ref.c dv/ref/xrt_scene.c
 TB_SV := dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_waits.sv dv/tb/tb_reads.sv dv/tb/tb_top.sv
 TB_SV += dv/tb/tb_cover.sv
+TB_SV += dv/tb/tb_turns.sv
 # The C++ files are compiled one by one, not grouped, so that the build spreads
 # over the job limit. Code that runs once (constructors, initial values and
 # the coverage point table, a single function of over 13,000 lines in the
@@ -135,3 +137,35 @@ bin-study: $(TB_BUILD)/xrt_cache_sim
 test-top-four-state: $(TB_BUILD)/xrt_ref_test
 	mkdir -p $(TB_BUILD)/four_state
 	TB_SIM=four_state FOUR_STATE_SIM="$(FOUR_STATE_SIM)" sh dv/tb/run_top.sh $(TB_BUILD)/four_state $(TB_KNOWN) $(TB_CASES)
+
+# BUILD CHECK
+# The cases run in the plain testbench of make test and in the instrumented one
+# of make coverage, and every line that they print must agree. Between them
+# they reach each place where the testbench draws random numbers, longest
+# first. With BC_INSTR_LOGS naming the logs of a finished make coverage
+# (its tb folder), only the plain side is built and run. Without it, never run
+# this beside make coverage, because both would build the instrumented
+# testbench in the same folder.
+BC_CASES ?= bench_malformed bin_writes spill_write_late resume_evicted motion_random orient_mixed \
+            bin_reset_traffic malformed_mix motion_reset_traffic reset_traffic orient_reset_traffic \
+            wide_reset_traffic axi_read_error wide_blas_random
+BC_COV_BUILD ?= $(or $(BUILD),build)/cov
+BC_INSTR_LOGS ?=
+BC_DIR := $(or $(BUILD),build)/build_check
+BC_SIDES := plain $(if $(BC_INSTR_LOGS),,instrumented)
+BC_RUNS := $(foreach case,$(BC_CASES),$(foreach side,$(BC_SIDES),$(BC_DIR)/$(side)/$(case).status))
+
+.PHONY: build-check
+
+# Each side runs in a folder of its own, beside a link to its build, so that
+# no log or coverage data file of make test or make coverage is touched.
+build-check: $(TB_BUILD)/obj/Vtb_top
+	$(if $(BC_INSTR_LOGS),,$(MAKE) --no-print-directory tb-build COVERAGE=1 BUILD=$(BC_COV_BUILD))
+	@rm -rf $(BC_DIR); mkdir -p $(addprefix $(BC_DIR)/,$(BC_SIDES))
+	@ln -s $(abspath $(TB_BUILD)/obj) $(BC_DIR)/plain/obj
+	$(if $(BC_INSTR_LOGS),,@ln -s $(abspath $(BC_COV_BUILD)/tb/obj) $(BC_DIR)/instrumented/obj)
+	@$(MAKE) --no-print-directory $(PARALLEL) $(BC_RUNS)
+	@sh dv/tb/build_check.sh $(BC_DIR)/plain $(or $(BC_INSTR_LOGS),$(BC_DIR)/instrumented) $(BC_CASES)
+
+$(BC_DIR)/%.status: tb-force
+	@sh dv/tb/run_top.sh --run $(@D) $(*F)
