@@ -617,7 +617,7 @@ in row a and column j:
    nearest even. A product with a zero factor is a zero whose sign is the
    exclusive or of the two signs, and an entry of 0 counts as +0.
 2. ``Eo = 2^(e - 18)``, where e is the exponent of the largest ``|o[j]|``
-   (2^e <= max |o[j]| < 2^(e+1)), taken from the FP32 bits, so a subnormal
+   (2^e <= max ``|o[j]|`` < 2^(e+1)), taken from the FP32 bits, so a subnormal
    component counts by its leading one bit. ``Eo`` is +0 when every
    component of ``o`` is zero. ``Ed`` is formed from ``d`` the same way.
 3. ``oL[a] = o'[a] x+ Eo`` rounded toward plus infinity,
@@ -662,10 +662,10 @@ The test is conservative. For t >= 0, which intake guarantees through
 tmin >= 0, let p(t) be the exact rotated point R o + t R d of the FP32 ray
 and the stored R. Because every entry has magnitude at most 2, the three
 products of step 1 and its two sums have magnitudes of at most 2, 2, 2, 4
-and 6 times max |o[j]|, up to the tiny errors carried along. Each rounding
+and 6 times max ``|o[j]|``, up to the tiny errors carried along. Each rounding
 adds at most 2^-24 of its result, so the five roundings together add less
-than 17 x 2^-24 x max |o[j]| < 17 x 2^(e-23), which is below 2^(e-18). So
-|o'[a] - (R o)[a]| < Eo and |d'[a] - (R d)[a]| < Ed, and
+than 17 x 2^-24 x max ``|o[j]|`` < 17 x 2^(e-23), which is below 2^(e-18). So
+``|o'[a] - (R o)[a]| < Eo`` and ``|d'[a] - (R d)[a]| < Ed``, and
 p(t)[a] >= oU[a] + sU[a] t and p(t)[a] <= oL[a] + sL[a] t for every t >= 0.
 A t at which p(t) lies inside slab a therefore satisfies
 sL[a] t >= lo[a] - oL[a] and sU[a] t <= hi[a] - oU[a], which is the interval
@@ -1118,7 +1118,7 @@ register write while the unit is busy        window, spill base and invalidate g
 a release and an acceptance in one cycle      independent; the released entry is free for acceptances from the next cycle
 a free and a release in one cycle            the release takes another free slot; the freed slot can be taken from the next cycle
 a BIN_CTRL or BIN_SKIP write during a turn   the turn runs on; the new values apply as stated in Release order
-a window write the cycle after an acceptance  the ray holds a buffer entry, so the write gets PSLVERR
+a window write right after an acceptance     the ray holds a buffer entry, so the write gets PSLVERR
 reset with rays in the bin buffer            the rays are abandoned with no response, like rays in slots
 ===========================================  ===============================================
 

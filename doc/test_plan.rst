@@ -147,6 +147,15 @@ bin_one_cell               every origin in one cell, so one bin holds every ray
 bin_every_cell             origins over 4 x 4 x 4 cells, so every bin holds rays
 bin_malformed              10% malformed rays with binning by cell and stretches of
                            resp_ready low
+bin_order_cell             release order by cell, BIN_SKIP 0, CELL_EXP -128, -1, 0,
+                           4 and 127, edge, zero, subnormal and huge origins
+bin_order_octant           release order by cell and octant with signed zero
+                           directions, then MODE OFF and MODE 3
+bin_order_skip             bins of very different sizes at BIN_SKIP 15, 2, 1 and 8
+bin_order_writes           BIN_CTRL between the rays of a round, BIN_SKIP in mid-turn,
+                           STATUS reads next to acceptances
+bin_order_reset            reset with rays in the buffer, then rounds from the reset
+                           state
 window_after_accept        window, spill base and INVALIDATE written in the cycle after
                            an acceptance and after the unit has been idle
 bench_off                  the benchmark with binning off
@@ -383,8 +392,8 @@ when a read shows:
 - more than 256 bin buffer entries or slots in use,
 - IDLE beside a claimed entry or a slot in use,
 - 256 entries while ``ray_ready`` was high in both the setup and the access
-  cycle of the read, because the specification does not say which of the
-  two cycles a read shows.
+  cycle of the read. The check accepts either cycle, although the
+  specification gives the setup cycle.
 
 At the end of every case STATUS must show IDLE with no entry and no slot in
 use. PERF_BIN_RAYS must not exceed the good rays accepted since the last
@@ -419,6 +428,35 @@ the acceptance. The write must get PSLVERR and the register must keep its
 value. A ray that the idle unit does not accept at once fails the trial. The
 trials take the four registers in turn, and 30% of the rays are malformed,
 so some writes meet the cycle in which a bad ray is screened.
+
+The bin order cases check the release order ray by ray. Each of the
+``bin_rounds`` rounds first fills all 256 slots with rays that stop on a
+candidate whose answer the testbench holds back, then loads up to 256 good
+rays into the bins (``bin_round_K_rays``, with ``_tail`` rays accepted
+while the round drains) and frees one slot at a time. Each freed slot must
+take exactly one ray, whose candidate names it. The expected ray comes from
+a model of the release order rule in the testbench's DPI library, which
+keys rays with the reference model's ``xrt_bin_key`` and chooses turns with
+its ``xrt_bin_choice``, and a double-precision key is compared with the
+model's key for every ray. The keys ``_origin_exp``, ``_edges``,
+``_repeat`` and ``_malformed`` shape the round's origins, ``_mode``,
+``_cell_exp`` and ``_skip`` set the registers at its start, and
+``_write_at`` and ``_drain_at`` with their ``_write_*`` and ``_drain_*``
+values write them in the load and in the drain. ``_reset_at`` resets the
+unit with rays in the buffer. In these cases the testbench also checks
+``ray_ready`` in every cycle against the claimed entries, SLOTS_IN_USE after
+every release, and PERF_BIN_RAYS and PERF_BIN_TURNS exactly at the end of
+each round, and with ``bin_probe`` it reads STATUS next to acceptances of
+good and bad rays. ``expect_min_bin_order_*`` and ``expect_min_bin_turns_*``
+give the least number of checks and of turns of each kind (skip override,
+fullest bin, epoch end, tie) that a case must reach.
+
+In every case the turn monitor ``tb_turns`` follows each released ray from
+the bin buffer to its slot and fails the case when the rays of one turn, or
+a ray released without a turn, take two age classes at their first push, or
+when the class does not move on after every 32 rays released since reset.
+It reaches into the bin buffer, traversal control and the scheduler by
+hierarchical names.
 
 Targets
 -------
@@ -617,10 +655,21 @@ cycles.
 The testbench now draws from its own streams in the DPI library, one for
 the shader model, one for the memory and one for resets and directed
 trials, seeded from the case seed, and no draw sits inside a condition. The
-plain and instrumented builds of one tree now take the same cycles
-(208,766 for bench_malformed on the binning RTL). The stimulus differs from
-that of release 1.3, so the figures of release 1.4 are not comparable cycle
-for cycle with the release 1.3 figures above.
+stimulus differs from that of release 1.3, so the figures of release 1.4
+are not comparable cycle for cycle with the release 1.3 figures above.
+
+``make build-check`` runs 14 cases in the plain build and compares every
+line that they print, the simulator's own report aside, with the same cases
+in the instrumented build. In ``make ci`` it takes the case logs that the
+coverage check leaves and builds and runs only the plain side. The cases
+reach the malformed mix, bin register writes under traffic, resume delays
+and duplicate resumes, late write responses, read error beats, motion,
+oriented and wide scenes, and resets under traffic. A case fails the check
+when any line differs, when either build fails it or lacks one of the
+figures the check needs, or when the plain run has line coverage data or
+the instrumented run has none. A draw that only the instrumented build
+makes, planted in a copy of the testbench as a deliberate test fault, made
+all 14 cases differ.
 
 Binning study
 -------------
@@ -1303,6 +1352,9 @@ Cover point                         Module            Event
                                                       classes
 ``c_age_merge_pick``                xrt_sched         merge in the cycle of an age pick of the merged
                                                       class
+``c_age_merge_no_push``             xrt_sched         merge in a cycle without a first push
+``c_epoch_no_push``                 xrt_sched         the epoch moves on with a ray that makes no
+                                                      push
 ``c_bin_epoch_end``                 xrt_bin           turn ends at the epoch boundary with rays left
                                                       in its bin
 ``c_bin_empty_end``                 xrt_bin           turn ends at an empty bin before the boundary
