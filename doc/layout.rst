@@ -63,12 +63,12 @@ issues list the figures.
      - 0
      - yes
    * - xrt_sched
-     - 374.4 / 27.0
-     - 695.0 / 14.4
-     - 39,207
-     - 110
+     - 297.2 / 31.9
+     - 662.9 / 13.6
+     - 38,969
+     - 179
      - 2
-     - 4,663 + 562 macros / 9,948
+     - 4,640 + 562 macros / 9,899
      - 0
      - yes
    * - xrt_return
@@ -81,12 +81,12 @@ issues list the figures.
      - 0
      - yes
    * - xrt_trav
-     - 127.0 / 38.8
-     - 292.7 / 8.9
-     - 45,389
-     - 10,359
+     - 162.6 / 37.7
+     - 311.6 / 8.9
+     - 42,110
+     - 6,711
      - 26
-     - 5,879 + 6,742 macros / 31,200
+     - 5,599 + 6,742 macros / 31,219
      - 0
      - yes
    * - xrt_intake
@@ -155,26 +155,31 @@ issues list the figures.
 
 
 Every figure is from ``make pnr-unit PNR_UNIT=unit``, and ``make pnr`` runs
-all twelve. Four units were laid out on the release 1.4 RTL: xrt_intake (bin
+all twelve. Six units were laid out on the release 1.4 RTL: xrt_intake (bin
 buffer in 12 fakeregfile_128x64 tiles), xrt_ctrl (bin registers and
 counters, VERSION), xrt_box (one XF adder for the nearest and directed sums,
-hold repaired to 6 ps) and xrt_tri, whose testers take that adder at nearest
-rounding. The triangle layout came out cell for cell as on release 1.3, with
-the same slacks, as expected from logic that the merge left as it was. Three
-keep their layouts of the release 1.3 RTL: xrt_sched (age rule), xrt_fetch
-and xrt_trav (box result FIFO of 52 entries and the ray direction to the box
-pipe). The fetch layout ran before a last change of the assertions of four
-FP blocks of the box pipe, which synthesis does not read, and the scheduler
-layout ran before the box pipe and its result FIFO changed, which that unit
-does not read. xrt_raystore, xrt_return, xrt_stack and xrt_xform keep their
-release 1.2 layouts and xrt_mem_port its release 1.0 layout, because neither
-their RTL nor the types and sizes they use changed since. Cell counts are
-those of the routed netlist, hold buffers included, and no pin of any unit
-is past its maximum slew, capacitance or fanout. The BC figures are the same
-when each routed unit is timed on the kit's own FF files. The equivalence
-checker compares each routed netlist with its RTL from one reset cycle, with
-every read of the reference defined and the RAM macros compared at their
-pins.
+hold repaired to 6 ps), xrt_tri, whose testers take that adder at nearest
+rounding, and xrt_sched and xrt_trav, where the age epoch counts every ray
+that takes a slot. The triangle layout came out cell for cell as on release
+1.3, with the same slacks, as expected from logic that the merge left as it
+was. The worst scheduler path, from pick_ready into the express order's
+count, lies outside the changed logic and has 77 ps less setup slack than in
+the release 1.3 layout. After the intake layout, the bin buffer and intake
+took one free-entry allocator module and the control unit a claim width from
+the package. eqy proved the new text of xrt_bin, xrt_intake and xrt_ctrl
+equal to the laid-out text at their default sizes, the intake from its reset
+state, so those layouts stand. xrt_fetch keeps its layout of the release 1.3
+RTL (box result FIFO of 52 entries and the ray direction to the box pipe),
+which ran before a last change of the assertions of four FP blocks of the
+box pipe that synthesis does not read. xrt_raystore, xrt_return, xrt_stack
+and xrt_xform keep their release 1.2 layouts and xrt_mem_port its release
+1.0 layout, because neither their RTL nor the types and sizes they use
+changed since. Cell counts are those of the routed netlist, hold buffers
+included, and no pin of any unit is past its maximum slew, capacitance or
+fanout. The BC figures are the same when each routed unit is timed on the
+kit's own FF files. The equivalence checker compares each routed netlist
+with its RTL from one reset cycle, with every read of the reference defined
+and the RAM macros compared at their pins.
 
 The register files and RAM tiles have every signal pin on one vertical edge,
 on M4, with the macro's own supply pins 24 nm inside. Placed by the macro
