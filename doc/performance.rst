@@ -322,7 +322,7 @@ octant key splits each warp by direction as well. Binning can only regroup
 rays that arrive within about 256 requests of each other, and the bounce
 rays already hit 92% of their lookups with binning off.
 
-The RTL confirms the model (``make test``):
+The RTL confirms the model for the lines read (``make test``):
 
 .. list-table::
    :header-rows: 1
@@ -333,35 +333,42 @@ The RTL confirms the model (``make test``):
      - bytes read a ray
      - hit rate
    * - ``bench`` (binning at its reset values)
-     - 17.52
-     - 13.65
-     - 1,366.3
-     - 71.56%
+     - 17.55
+     - 13.62
+     - 1,363.3
+     - 71.60%
    * - ``bench_off``
-     - 17.70
+     - 17.62
      - 13.93
-     - 1,399.2
+     - 1,398.7
      - 71.09%
    * - ``bench_bounce`` (binning at its reset values)
-     - 33.56
-     - 1.64
-     - 168.0
-     - 92.12%
+     - 33.81
+     - 1.60
+     - 163.7
+     - 92.30%
    * - ``bench_bounce_off``
-     - 33.89
-     - 1.49
-     - 152.4
-     - 92.84%
+     - 33.51
+     - 1.51
+     - 155.0
+     - 92.72%
 
-On the benchmark binning reads 2.4% fewer bytes a ray and still runs 1%
-slower, for the reason given below. Both stay above the target of 0.8
-node visits a cycle (0.831 and 0.840).
+The bounce rays read 6% more lines a ray with binning and still finish 0.9%
+sooner, and their read bus stays far from full. The gain came with the
+scheduler's epoch counting every ray that takes a slot. Before that most
+turns straddled two age classes, and bench_bounce took 33.56 rays per 1,000
+cycles against 33.89 with binning off (1.64 and 1.49 lines a ray). We did
+not measure how the one class a turn now takes saves the time. On the benchmark binning reads 2.5% fewer bytes a ray
+and still runs 0.4% slower (233,420 cycles against 232,476). Both stay
+above the target of 0.8 node visits a cycle (0.832 and 0.836).
 
 The end of the binned run
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Binning loses its time in the drain at the end of the run. While the unit is
-full it runs faster than binning off. We counted slot use, releases and the
+full it runs faster than binning off. The figures of this section were
+measured before the epoch count changed, when bench took 233,764 cycles
+against 231,392 for bench_off, and the analysis was not repeated after it. We counted slot use, releases and the
 times of every ray with a probe build by hand, not in the tree, whose cycle,
 visit and read counts match the plain build of ``make test``. The probe
 counts cycles from reset, so its cycle numbers run about 130 above the

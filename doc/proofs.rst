@@ -641,10 +641,12 @@ Results
      - no failure
      - 21 cycles
 
-``make formal`` runs 46 tasks. The ten stack proof tasks and the bin
+``make formal`` runs 45 tasks. The ten stack proof tasks and the bin
 ``order`` and ``bound`` tasks are bounded at the depths in the tables, and
-every other task is an unbounded proof or a cover task. Its last full run
-passed all 27 tasks it had before the window tasks were added. The stack
+every other task is an unbounded proof or a cover task. Its last full run,
+inside a rehearsal of ``make ci`` on release 1.4, passed all 45 in 1,014 s
+(the longest tasks: stack ``entries_quiet`` 484 s, return ``progress`` 469
+s, bin ``order`` 448 s, bin ``checks`` 98 s). The stack
 tasks were since run on their own with SymbiYosys, at most three side by
 side on a machine shared with other jobs (a load of 2 to 13 on 8 cores), and
 every one passed. Their times were:

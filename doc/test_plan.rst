@@ -626,6 +626,50 @@ The good-ray ratio of bench_malformed against bench is 1.005. With binning
 off the turns of bench release 32 rays each (129 turns for 4,095 rays in
 bins), and at the reset values 8.3 (492 turns).
 
+Once the scheduler's epoch counted every ray that takes a slot, the
+instrumented run of a make ci rehearsal passed all 102 cases, the five bin
+order cases among them, and met every target but the lines read a ray of
+bench_bounce. A plain run of the benchmark and latency cases gave the same
+figures:
+
+=====================================  ================  ========
+Figure                                 Case              Value
+=====================================  ================  ========
+node visits per cycle                  bench             0.832
+node visits per cycle                  bench_off         0.836
+rays per 1,000 cycles                  bench             17.55
+rays per 1,000 cycles                  bench_off         17.62
+rays per 1,000 cycles                  bench_malformed   17.86
+rays per 1,000 cycles                  bench_wide        22.13
+rays per 1,000 cycles                  bench_motion      13.13
+rays per 1,000 cycles                  bench_thin        18.07
+rays per 1,000 cycles                  bench_thin_aabb   9.76
+rays per 1,000 cycles                  bench_bounce      33.81
+rays per 1,000 cycles                  bench_bounce_off  33.51
+lines read per ray                     bench             13.62
+lines read per ray                     bench_off         13.93
+lines read per ray                     bench_bounce      1.60
+lines read per ray                     bench_bounce_off  1.51
+bytes read per ray                     bench             1,363.3
+bytes read per ray                     bench_off         1,398.7
+bytes read per ray                     bench_bounce      163.7
+bytes read per ray                     bench_bounce_off  155.0
+hit rate                               bench             71.60%
+hit rate                               bench_off         71.09%
+hit rate                               bench_bounce      92.30%
+hit rate                               bench_bounce_off  92.72%
+wait from ready to pick, median        bench             5
+wait from ready to pick, max           bench             1,620
+instance record to BLAS lookup, max    latency           38
+BLAS exit to TLAS lookup, max          latency           3
+static record, uncontended max         motion_latency    39
+motion record, uncontended max         motion_latency    39
+with a starvation pick, max            motion_latency    37
+BLAS exit, uncontended max             motion_latency    4
+=====================================  ================  ========
+
+The good-ray ratio of bench_malformed against bench is then 1.018.
+
 Cycle counts and the build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -120,14 +120,26 @@ which rays take slots, and so the order of responses, does.
 
 The binning study of the cache model found no setting that reads fewer lines
 a ray than binning off on the bounce ray set, whose warps already arrive
-whole, and `make test` confirms it (two missed targets, in the known issues).
-On the benchmark binning at its reset values reads 2% fewer bytes a ray.
+whole, and `make test` confirms it (a missed target, in the known issues).
+The bounce rays still finish 0.9% sooner with binning, and on the benchmark
+binning at its reset values reads 2.5% fewer bytes a ray and runs 0.4%
+slower (performance notes, section Ray coherence binning).
+
+The scheduler's age class now moves on after every 32 rays that take a
+slot, as the specification states, counted when traversal control first
+acts on each ray. Earlier builds counted first pushes, so a ray that ends or
+answers with a candidate at once was left out, and bin turns straddled two
+age classes. The testbench checks in every case that the rays of one turn
+take one class. A ray that reaches an empty buffer in the cycle after a
+release enters its bin, which the specification now states.
 
 The box pipeline's directed and nearest XF sums now come from one adder with
-a rounding parameter, bit for bit as before. The testbench draws its
-stimulus from streams of its own, so the plain and instrumented builds give
-the same cycle counts (test plan, section Cycle counts and the build), and
-the figures below differ slightly from those of release 1.3 for that reason.
+a rounding parameter, bit for bit as before, and the bin buffer and intake
+share one free-entry allocator. The testbench draws its stimulus from
+streams of its own, so the plain and instrumented builds give the same
+cycle counts, which `make build-check` compares inside `make ci` (test
+plan, section Cycle counts and the build). The figures below differ
+slightly from those of release 1.3 for that reason.
 
 ## Make targets
 
@@ -139,7 +151,8 @@ the figures below differ slightly from those of release 1.3 for that reason.
 | `coverage` | `test` with line, branch and cover point coverage, checked against 90% and the test plan |
 | `formal` | the proofs at small sizes |
 | `mutants` | the mutant table, each row against its test |
-| `ci` | lint, elab, coverage (which runs test), formal and mutants side by side |
+| `build-check` | the top-level testbench plain and instrumented on 14 cases, every printed figure compared |
+| `ci` | lint, elab, coverage (which runs test), formal, mutants and build-check side by side |
 | `bench` | the benchmark runs and the cache model with the read breakdown |
 | `bin-study` | the binning study rows of the cache model |
 | `model` | the Murphi protocol models (outside CI) |
@@ -157,30 +170,31 @@ figures of earlier releases are in the release notes.
 
 | measurement | release 1.4 | target | make target |
 | --- | --- | --- | --- |
-| node visits per cycle, 4,096 random rays, 1,024 instances, FP32 nodes, binning at its reset values | 0.831 (17.52 rays per 1,000 cycles, 1,366 bytes read a ray) | at least 0.8, met | `test` (case `bench`) |
-| the same with binning off | 0.840 (17.70 rays per 1,000 cycles, 1,399 bytes read a ray) | none, reported | `test` (case `bench_off`) |
-| bounce rays, binning on against off: lines read a ray | 1.64 against 1.49 | fewer with binning, missed | `test` (cases `bench_bounce`, `bench_bounce_off`) |
-| bounce rays, binning on against off: rays per 1,000 cycles | 33.56 against 33.89 (bytes read a ray 168.0 against 152.4, hit rate 92.12% against 92.84%) | more with binning, missed | `test` (cases `bench_bounce`, `bench_bounce_off`) |
-| rays per 1,000 cycles with every instance in motion, against static | 13.17 against 17.52 (bytes read a ray 2,147 against 1,366) | none, reported | `test` (cases `bench_motion`, `bench`) |
-| good-ray throughput with 10% malformed rays, binning on | ratio 1.005 | loss at most 10%, met | `test` (case `bench_malformed`) |
-| rays per 1,000 cycles, wide nodes against FP32 nodes | 21.95 against 17.52 (node visits a ray 25.73 against 35.90, bytes read a ray 737 against 1,366), met | at least the FP32 build's | `test` (cases `bench_wide`, `bench`) |
-| rays per 1,000 cycles of the thin scene, oriented against axis-aligned | 18.08 against 9.77 (node visits a ray 27.12 against 32.84, bytes read a ray 826 against 2,260), met | at least the axis-aligned build's | `test` (cases `bench_thin`, `bench_thin_aabb`) |
+| node visits per cycle, 4,096 random rays, 1,024 instances, FP32 nodes, binning at its reset values | 0.832 (17.55 rays per 1,000 cycles, 1,363 bytes read a ray) | at least 0.8, met | `test` (case `bench`) |
+| the same with binning off | 0.836 (17.62 rays per 1,000 cycles, 1,399 bytes read a ray) | none, reported | `test` (case `bench_off`) |
+| bounce rays, binning on against off: lines read a ray | 1.60 against 1.51 | fewer with binning, missed | `test` (cases `bench_bounce`, `bench_bounce_off`) |
+| bounce rays, binning on against off: rays per 1,000 cycles | 33.81 against 33.51 (bytes read a ray 163.7 against 155.0, hit rate 92.30% against 92.72%), met | more with binning | `test` (cases `bench_bounce`, `bench_bounce_off`) |
+| rays per 1,000 cycles with every instance in motion, against static | 13.13 against 17.55 (bytes read a ray 2,161 against 1,363) | none, reported | `test` (cases `bench_motion`, `bench`) |
+| good-ray throughput with 10% malformed rays, binning on | ratio 1.018 | loss at most 10%, met | `test` (case `bench_malformed`) |
+| rays per 1,000 cycles, wide nodes against FP32 nodes | 22.13 against 17.55 (node visits a ray 25.73 against 35.90, bytes read a ray 735 against 1,363), met | at least the FP32 build's | `test` (cases `bench_wide`, `bench`) |
+| rays per 1,000 cycles of the thin scene, oriented against axis-aligned | 18.07 against 9.76 (node visits a ray 27.12 against 32.84, bytes read a ray 829 against 2,263), met | at least the axis-aligned build's | `test` (cases `bench_thin`, `bench_thin_aabb`) |
 | instance record to first BLAS lookup, no load | 38 cycles; uncontended maxima 39 static, 39 motion, 37 with a starvation pick | at most 40, met | `test` (cases `latency`, `motion_latency`) |
 | BLAS exit to next TLAS lookup, no load | 3 cycles; uncontended maximum 4 | at most 4, met | `test` (cases `latency`, `motion_latency`) |
-| the same two under the benchmark's load | entry: median 43, maximum 189; exit: median 5, maximum 18 | reported, see known issues | `test` (case `bench`) |
-| top-level cases, bit-exact against the reference model | 97 of 97 cases, the nine benchmark runs among them, in the instrumented run of a make ci rehearsal and in a plain run of make test | all | `test` |
+| the same two under the benchmark's load | entry: median 43, maximum 178; exit: median 5, maximum 28 | reported, see known issues | `test` (case `bench`) |
+| top-level cases, bit-exact against the reference model | 102 of 102 cases, the nine benchmark runs among them, in the instrumented run of a make ci rehearsal; the benchmark and latency cases also in a plain run, with the same figures | all | `test` |
 | unit and top-level test targets | 15 of 15 test targets pass | all | `test` |
 | lint of the shipped file list, Verilator -Wall and slang | clean | clean | `lint` |
 | latches, combinational loops, undriven or multiply driven nets | none | none | `elab` |
-| line and branch coverage of `rtl/` | 97.7% of line points (888 of 909), 99.1% of branch points (1,114 of 1,124) | 90% each | `coverage` |
-| cover points of the test plan | 120 of 121, the other (`c_fill_dead_block`) a known issue with the reason it cannot be reached | all | `coverage` |
-| proofs at small sizes | 44 of 44 tasks pass, seven of them new (three scheduler merge tasks at 4 and 8 slots, four bin buffer tasks at 4 entries and 4 bins) | all | `formal` |
-| mutants (deliberate one-line faults, each against its test) | 69 rows: 67 killed, 2 waived (m42, and m63, a reset value that reaches no output, waived in dv/mutants/waived.tsv); the twelve rows drawn on this release's lines were run for the first time in that rehearsal | at most 2 waived | `mutants` |
-| timing at the ASAP7 slow corner, whole top flattened | met with 40 ps to spare by the estimate, on a rotation multiply of the box pipe; 1,078,944 cells; netlist before repair -385.7 ps in the triangle tester, a high-fanout net (other:timing-margin) | 2.604 ns | `synth` |
-| unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no router violation, meet setup and hold at both corners and are proved equal; xrt_intake with the bin buffer (WC +237.9 / +18.8 ps, BC +324.4 / +8.4 ps, 79,647 cells), xrt_ctrl and xrt_box (6 ps hold margin, 11,921 hold buffers against 30,177 at 10 ps) laid out again on release 1.4 (doc/layout.rst) | every unit | `pnr` |
-| synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (23,851 cycles) | pass | `gate-test` |
+| line and branch coverage of `rtl/` | 97.7% of line points (879 of 900), 99.1% of branch points (1,104 of 1,114) | 90% each | `coverage` |
+| cover points of the test plan | 122 of 123, the other (`c_fill_dead_block`) a known issue with the reason it cannot be reached | all | `coverage` |
+| proofs at small sizes | 45 of 45 tasks pass, eight of them new in release 1.4 (three scheduler merge tasks at 4 and 8 slots, five bin buffer tasks at 4 entries and 4 bins, one of which proves the unit's own assertions) | all | `formal` |
+| mutants (deliberate one-line faults, each against its test) | 69 rows: 67 killed, 2 waived (m42, and m63, a reset value that reaches no output, waived in dv/mutants/waived.tsv) | at most 2 waived | `mutants` |
+| timing at the ASAP7 slow corner, whole top flattened | met with 68 ps to spare by the estimate, on a rotation multiply of the box pipe; 1,081,166 cells; netlist before repair -310.1 ps in an edge product of the triangle tester (other:timing-margin) | 2.604 ns | `synth` |
+| unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no router violation, meet setup and hold at both corners and are proved equal; laid out again on release 1.4: xrt_intake with the bin buffer (WC +237.9 / +18.8 ps, BC +324.4 / +8.4 ps, 79,647 cells), xrt_ctrl, xrt_box (6 ps hold margin, 11,921 hold buffers against 30,177 at 10 ps), xrt_tri, and xrt_sched and xrt_trav with the new epoch count; the intake and control text changed after their layouts, proved equal by eqy (doc/layout.rst, other:layout-intake-text) | every unit | `pnr` |
+| synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (23,806 cycles) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known, VERSION read | passes (37 cycles) | pass | `gate-reset` |
-| `make ci` on a clean clone with `.ci/run`, 8 cores | a rehearsal .ci/run on a clean clone took 38 minutes (2,282 s): coverage 2,277 s, mutants 2,018 s, formal 1,535 s, lint 58 s, elab 4 s, side by side; it failed only on m63, which is waived since; about 30 minutes is not reached (other:ci-time) | about 30 minutes | `ci` |
+| plain and instrumented builds, every printed figure of 14 cases | 14 of 14 agree | all | `build-check` |
+| `make ci` on a clean clone with `.ci/run`, 8 cores | 1,087 s (18 minutes) with the install, on a machine with nothing else running: coverage 883 s then build-check 106 s, mutants 1,084 s, formal 1,014 s, lint 15 s, elab 1 s, side by side (other:ci-time) | about 30 minutes, met | `ci` |
 
 ## Known issues
 
