@@ -560,3 +560,42 @@ from a reading of the RTL.
        such a ray (two rays a run take the bypass in ``bench``).
      - bin unit test (model of the rule); proof ``bin checks`` (idle slot
        assertions)
+
+Release 1.3 review
+------------------
+
+A reading of the release 1.3 landing found two faults in its checks rather
+than in the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - bench_malformed took 210,702 cycles in the instrumented build and
+       205,625 in the plain one. The testbench drew a ray gap inside the
+       condition that decides whether a ray may be sent, which the plain
+       build evaluates in cycles where the instrumented one does not, so
+       the two builds drew different stimulus from then on and the
+       benchmark figures moved with the build.
+     - medium
+     - The testbench draws from streams of its own in the DPI library, and
+       no draw sits inside a condition.
+     - ``make build-check`` in ``make ci`` (14 cases, every printed figure);
+       three simulator seeds give the same cycles (test plan, Cycle counts
+       and the build)
+   * - The scheduler's order proofs ran at 2 slots, where a merge with a
+       candidate in each class cannot occur, and the 4-slot order proof did
+       not finish, so the properties that the merge can break were proved
+       nowhere the merge happens.
+     - medium
+     - Those properties (no issue of a slot that is not ready, candidates
+       ready and in their class, no slot named by two candidates, live
+       counts equal to class members) are proved at 4 and 8 slots by
+       k-induction.
+     - proofs ``merge_slots4``, ``merge_slots4_epoch2`` and
+       ``merge_slots8``; cover task ``cover_slots4``; scheduler unit test
+       with merges beside age picks of each class
