@@ -1052,23 +1052,12 @@ module tb_top;
   // BIN_CTRL and BIN_SKIP written under traffic
   function automatic void bin_write_step();
     string prefix;
-    int value;
     if (bin_write_kind < 0 || apb.busy()) return;
     if (bin_write_kind == 0 ? cycle - shader.released_at < bin_write_when :
         longint'(shader.next_ray) < bin_write_when)
       return;
     prefix = $sformatf("bin_write_%0d", bin_write_next);
-    value = tb_bin_ctrl_value(prefix, int'(bin_ctrl_now));
-    if (value >= 0) begin
-      apb.push(OP_BIN_WRITE, R_BIN_CTRL, value);
-      apb.push(OP_READ_CHECK, R_BIN_CTRL, value, BIN_CTRL_FIELDS);
-      bin_ctrl_now = value;
-    end
-    value = tb_bin_skip_value(prefix);
-    if (value >= 0) begin
-      apb.push(OP_BIN_WRITE, R_BIN_SKIP, value);
-      apb.push(OP_READ_CHECK, R_BIN_SKIP, value, 32'hF);
-    end
+    bin_register_writes(prefix);
     bin_write_next++;
     bin_write_kind = tb_bin_write_when(bin_write_next, bin_write_when);
   endfunction
@@ -1188,7 +1177,7 @@ module tb_top;
     shader.spacing = 8;
   endfunction
 
-  function automatic void order_register_writes(string prefix);
+  function automatic void bin_register_writes(string prefix);
     int value;
     value = tb_bin_ctrl_value(prefix, int'(bin_ctrl_now));
     if (value >= 0) begin
@@ -1203,8 +1192,8 @@ module tb_top;
     end
   endfunction
 
-  // A probe presents one ray with two STATUS reads. The specification does
-  // not say whether a read shows its setup or its access cycle, so the first
+  // A probe presents one ray with two STATUS reads. The probe accepts a read
+  // that shows either its setup or its access cycle, so the first
   // read of an early probe (access phase in the cycle after the acceptance)
   // may show the ray or not. The second read shows a bad ray gone and a good
   // one still there. A late probe moves the first read one cycle on (setup
@@ -1333,7 +1322,7 @@ module tb_top;
           tb_in_flight() == BIN_FILL && !apb.busy()) begin
         apb.push(OP_READ_CHECK, R_PERF_BIN_RAYS, 32'h0);
         apb.push(OP_READ_CHECK, R_PERF_BIN_TURNS, 32'h0);
-        order_register_writes($sformatf("bin_round_%0d", order_round));
+        bin_register_writes($sformatf("bin_round_%0d", order_round));
         expect_status(0, BIN_FILL, 0);
         order_phase = 1;
       end
@@ -1396,7 +1385,7 @@ module tb_top;
       end
       5:
       if (!apb.busy() && cycle >= shader.last_fire + 4) begin
-        order_register_writes($sformatf("bin_round_%0d_write", order_round));
+        bin_register_writes($sformatf("bin_round_%0d_write", order_round));
         order_phase = 6;
       end
       6:
@@ -1433,7 +1422,7 @@ module tb_top;
         order_at = cycle;
       end else if (cycle >= order_at + 4) begin
         if (!order_drain_done && order_steps == order_key("drain_at", -1)) begin
-          order_register_writes($sformatf("bin_round_%0d_drain", order_round));
+          bin_register_writes($sformatf("bin_round_%0d_drain", order_round));
           order_drain_done = 1;
         end else if (order_steps == order_key("reset_at", -1)) begin
           order_reset_due = 1;
