@@ -79,19 +79,15 @@ for name in "$@"; do
   figures "$plain/$name.log" > "$plain/$name.figures"
   figures "$instrumented/$name.log" > "$plain/$name.instrumented.figures"
   lines=$(wc -l < "$plain/$name.figures")
-  first=$(awk 'NR == FNR { plain[FNR] = $0; n = FNR; next }
-    { m = FNR; if (!found && (FNR > n || plain[FNR] != $0)) { found = FNR; line = $0 } }
-    END {
-      if (!found && m < n) { found = m + 1; line = "(end of log)" }
-      if (found) printf "line %d: \"%s\" against \"%s\"", found, (found <= n ? plain[found] : "(end of log)"), line
-    }' "$plain/$name.figures" "$plain/$name.instrumented.figures")
-  if [ -z "$first" ]; then
+  if cmp -s "$plain/$name.figures" "$plain/$name.instrumented.figures"; then
     same=$((same + 1))
     echo "SAME $name: $(cycles "$plain/$name.log") cycles, $lines lines of figures"
   else
     differ=$((differ + 1))
-    count=$(diff "$plain/$name.figures" "$plain/$name.instrumented.figures" | grep -c '^[<>]')
-    echo "DIFF $name: $(cycles "$plain/$name.log") cycles plain, $(cycles "$instrumented/$name.log") instrumented, $count lines differ, first at $first" | cut -c1-400
+    changes=$(diff "$plain/$name.figures" "$plain/$name.instrumented.figures")
+    count=$(printf '%s\n' "$changes" | grep -c '^[<>]')
+    first=$(printf '%s\n' "$changes" | head -n 4 | tr '\n' ' ')
+    echo "DIFF $name: $(cycles "$plain/$name.log") cycles plain, $(cycles "$instrumented/$name.log") instrumented, $count lines differ, first: $first" | cut -c1-400
   fi
 done
 echo "build check: $same of $# cases agree, $differ differ, $failed failed"
