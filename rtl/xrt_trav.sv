@@ -434,6 +434,7 @@ module xrt_trav
       .mode       (landing.mode),
       .leaf_line  (1'b0),
       .tri_keep   (2'b11),
+      .reread     (1'b0),
       .visits     (landing.visits),
       .visit_limit(visit_limit),
       .step       (pop_step)

@@ -66,6 +66,7 @@ module xrt_trav_decide
   mode_e target_mode;
   logic target_line;
   logic [1:0] target_keep;
+  logic target_reread;
   logic express;
   logic first;
   logic commit;
@@ -142,6 +143,7 @@ module xrt_trav_decide
     target_mode = main_rd.mode;
     target_line = 1'b0;
     target_keep = 2'b11;
+    target_reread = 1'b0;
     express = 1'b0;
     first = 1'b0;
     commit = 1'b0;
@@ -250,6 +252,7 @@ module xrt_trav_decide
           target = next_rd.cur_ref;
           target_line = next_rd.leaf_line;
           target_keep = remaining;
+          target_reread = 1'b1;
         end else if (!next_rd.leaf_line && leaf_has_line1(next_rd.cur_ref)) begin
           want_next = 1'b1;
           target = next_rd.cur_ref;
@@ -355,6 +358,7 @@ module xrt_trav_decide
       .mode       (target_mode),
       .leaf_line  (target_line),
       .tri_keep   (target_keep),
+      .reread     (target_reread),
       .visits     (cur.visits),
       .visit_limit(visit_limit),
       .step       (step)

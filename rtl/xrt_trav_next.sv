@@ -8,6 +8,7 @@ module xrt_trav_next
     input  mode_e                    mode,
     input  logic                     leaf_line,
     input  logic       [        1:0] tri_keep,     // triangles still to test in that line
+    input  logic                     reread,       // the rest of a line after its candidate
     input  logic       [VISIT_W-1:0] visits,
     input  logic       [VISIT_W-1:0] visit_limit,
     output next_step_t               step
@@ -59,8 +60,12 @@ module xrt_trav_next
     endcase
 
     // visit limit
+    // Reading a line again for the triangles after a candidate is not a
+    // visit, so it is neither checked against the limit nor counted.
     if (wants_fetch) begin
-      if (visits >= visit_limit) begin
+      if (reread) begin
+        step.fetch = 1'b1;
+      end else if (visits >= visit_limit) begin
         step.finish = 1'b1;
         step.status = ST_VISIT_LIMIT;
       end else begin
