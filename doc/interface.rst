@@ -18,7 +18,9 @@ Clock and reset
 ---------------
 
 The unit has one clock (``clk``, 384 MHz) and one active-low asynchronous
-reset (``rst_n``). While ``rst_n`` is low every valid and ready output and
+reset (``rst_n``). ``rst_n`` may be asserted at any time, but it must be
+released synchronously to ``clk``, within the input budget of the
+constraints. While ``rst_n`` is low every valid and ready output and
 ``PREADY`` are low, so no port accepts a transfer during reset. At the first
 rising edge with ``rst_n`` high the ready outputs rise: a transfer presented
 in the first cycle after reset is accepted at the next edge. ``PSLVERR`` is
@@ -36,7 +38,9 @@ Ports
 
 The top level is ``xrt_top``. Its parameter ``CFG`` is one ``xrt_cfg_t``
 configuration struct, and every payload is a type parameter whose default is
-the struct of the same name in ``xrt_pkg``.
+the struct of the same name in ``xrt_pkg``. The sizes in this document are
+those of the default ``CFG``, the only configuration supported for
+``xrt_top``. ``XRT_CFG_SMALL`` in ``xrt_pkg`` serves unit tests and proofs.
 
 ========================  ======  ===========  ===================================
 Port group                Dir     Protocol     Payload
@@ -891,12 +895,13 @@ end        commits the candidate and ends the ray with HIT, or with MISS if
            it still has no committed hit
 =========  ==================================================================
 
-A triangle candidate is committed with its own fields. A procedural
-candidate is committed with the command's t, zero u, v and facing, and
-``prim_kind`` = 1, but only when ``tmin <= t`` and either ``t < t_best`` or
-the ray has no committed hit and ``t <= t_best``. Otherwise accept acts as
-ignore and end ends the ray without a commit. A commit of a ray that
-terminates on first hit ends it with HIT.
+A command accepted at the same edge as its candidate acts on it. A triangle
+candidate is committed with its own fields. A procedural candidate is
+committed with the command's t, zero u, v and facing, and ``prim_kind`` = 1,
+but only when ``tmin <= t`` and either ``t < t_best`` or the ray has no
+committed hit and ``t <= t_best``. Otherwise accept acts as ignore and end
+ends the ray without a commit. A commit of a ray that terminates on first hit
+ends it with HIT.
 
 After a triangle candidate the walk continues with the rest of its line,
 then the rest of the leaf. Reading the line again for the rest of it is not a
@@ -942,11 +947,13 @@ window, gives exactly one ending or one log entry. It is logged, and ends
 nothing, when the ray has already ended, when the read was a dropped refill,
 when the ray already has a recorded fault, or when the ray ends for another
 reason before the fault is acted on. The log entry carries bits 31:0 of the
-block address. A ray that the stack ends with WINDOW or AXI_READ has info 0
-in its log entry. The window is checked per 32-byte block, and a block
-outside it is never requested. A fill that still waits for write responses
-when its ray ends is cancelled. A refill whose half is claimed before it is
-issued is still issued and dropped on arrival.
+block address. When a stack error and a failing or outside line of the same
+ray meet, either may end the ray, and its log entry carries that line or 0. A
+ray that the stack ends with WINDOW or AXI_READ has info 0 in its log entry.
+The window is checked per 32-byte block, and a block outside it is never
+requested. A fill that still waits for write responses when its ray ends is
+cancelled. A refill whose half is claimed before it is issued is still issued
+and dropped on arrival.
 
 A spill whose block lies outside the window is not issued, and its half is
 lost. The spill records a WINDOW fault instead, which ends the ray with
@@ -990,14 +997,14 @@ order in which rays take slots, and so the order and timing of responses.
 Acceptance and release
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The buffer holds 256 rays. Every accepted ray claims a buffer entry and a
-place in the retire FIFO at acceptance, and ``ray_ready`` is high while both
-have an unclaimed entry and ENABLE is set. A ray is screened in the cycle
-after its acceptance. A bad ray leaves its buffer claim there, is retired
-with its status as in release 1.3, and never takes a slot or enters a bin. A
-good ray leaves its retire claim and enters its bin. A ray that has been
-released leaves its buffer claim, and an entry left in a cycle can be claimed
-from the next cycle on.
+The buffer holds 256 rays and the retire FIFO holds 8. Every accepted ray
+claims a buffer entry and a place in the retire FIFO at acceptance, and
+``ray_ready`` is high while both have an unclaimed entry and ENABLE is set. A
+ray is screened in the cycle after its acceptance. A bad ray leaves its buffer
+claim there, is retired with its status as in release 1.3, and never takes a
+slot or enters a bin. A good ray leaves its retire claim and enters its bin. A
+ray that has been released leaves its buffer claim, and an entry left in a
+cycle can be claimed from the next cycle on.
 
 A ray is released when a slot is free, and it takes that slot. The rays of
 one bin are released in the order of their acceptance. A slot freed in a
@@ -1210,16 +1217,19 @@ Address      Name                Access        Reset       Fields
 the dropped count), whatever ``PSTRB``. A clear in the same cycle as new
 events leaves the count of those events. ERR_COUNT for codes 0 and 1 reads
 zero. The performance counters wrap, and they count a wide node as one node
-line, like an FP32 node. Writes to read-only registers are ignored without
-an error. An address that is not a multiple of four is
-unmapped. ``PPROT`` is ignored.
+line, like an FP32 node. A lookup retried after finding every miss register
+busy counts again in PERF_CACHE_HITS or PERF_CACHE_MISSES. A write of
+VISIT_LIMIT applies to the later visit checks of every ray, those in flight
+included. Writes to read-only registers are ignored without an error. An
+address that is not a multiple of four is unmapped. ``PPROT`` is ignored.
 
 The unit is idle when no slot is in use, no bin buffer entry is claimed
 and no AXI transaction is outstanding. Window base and limit, spill base and INVALIDATE can be written
 only while the unit is idle. A write to them at any other time gets
 ``PSLVERR`` and changes nothing, so every check in flight uses the register
-values it started with. A ray accepted in the write's setup cycle makes the
-unit busy for that write. The window holds (``WINDOW_LIMIT`` -
+values it started with. A ray accepted at the edge that ends the write's
+setup cycle makes the unit busy for that write, and one accepted at the edge
+that ends its access cycle does not. The window holds (``WINDOW_LIMIT`` -
 ``WINDOW_BASE``) / 128 lines, or none when the limit is not above the base,
 and at most 2^30 lines. Writing the window base does not invalidate the
 cache by itself, because the cache holds window-relative lines. Software must set INVALIDATE after it
@@ -1251,7 +1261,9 @@ Code              When                                          Info
                                                                 bits 31:0
 ================  ============================================  =================
 
-A BAD_RESUME entry carries tag 0. A log pop makes room for events from the
+A BAD_MATRIX entry carries the ray's slot and tag. A BAD_RESUME entry carries
+tag 0 and the slot of its handle. A log pop makes room for events from the
 next cycle on.
 
-``irq`` is high while IRQ_ENABLE.LOG is set and the log is not empty.
+``irq`` is a register: it is high in a cycle when, in the cycle before,
+IRQ_ENABLE.LOG was set and the log was not empty.

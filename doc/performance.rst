@@ -19,6 +19,13 @@ triangle line. Record deliveries steal a pick of the scheduler only after
 four cycles, like any other replay. With deliveries that steal a pick at
 once, the benchmark measured 0.795 visits per cycle.
 
+The throughput target is a count of visits per cycle, counting node lines,
+triangle lines and instance records, as VISIT_LIMIT counts them. Node visits
+a ray in the tables below count node lines alone. On the release 1.4 RTL,
+bench makes 47.44 visits a ray, 35.90 of them node lines, at 17.55 rays per
+1,000 cycles, which is 0.832 visits a cycle and 0.63 node lines a cycle
+(``make test``, case bench).
+
 We measured the candidate policies in the cache model, ``xrt_cache_sim`` with
 128 miss registers and a 100-cycle loop and the options in brackets.
 ``make bench`` runs the built one. Bottom TLAS nodes as the next victim gain
@@ -360,7 +367,7 @@ turns straddled two age classes, and bench_bounce took 33.56 rays per 1,000
 cycles against 33.89 with binning off (1.64 and 1.49 lines a ray). We did
 not measure how the one class a turn now takes saves the time. On the benchmark binning reads 2.5% fewer bytes a ray
 and still runs 0.4% slower (233,420 cycles against 232,476). Both stay
-above the target of 0.8 node visits a cycle (0.832 and 0.836).
+above the target of 0.8 visits a cycle (0.832 and 0.836).
 
 The end of the binned run
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -468,7 +468,9 @@ known-issues list names it, and a figure that is missing always fails it.
 ========================  ================  ===============  ==================================
 Target name               Limit             Case             Figure
 ========================  ================  ===============  ==================================
-visits_per_cycle          at least 0.8      bench            node visits per cycle
+visits_per_cycle          at least 0.8      bench            visits per cycle, counting node
+                                                             lines, triangle lines and instance
+                                                             records, as VISIT_LIMIT counts them
 malformed_good_ray_ratio  at least 0.9      bench_malformed  good rays per cycle against bench
 instance_latency          at most 40        latency          maximum cycles from instance
                                                              record to first BLAS lookup
@@ -517,7 +519,7 @@ entry decision for each kind, without a limit.
 
 Cases bench and bench_wide run the same instances, BLASes and rays, in FP32
 nodes and in wide nodes, and each prints its rays per 1,000 cycles, node
-visits per ray and bytes read per ray. Node visits per cycle is the wrong
+visits per ray and bytes read per ray. Visits per cycle is the wrong
 measure for the wide build, because it reads fewer node lines per ray while
 the record and triangle reads stay. Its target is therefore that it carries
 at least the rays per 1,000 cycles of bench, measured in the same run.
@@ -534,7 +536,7 @@ random ray times. It has no target, and the report prints its rays per
 1,000 cycles and bytes read per ray beside those of bench. Node visits per
 cycle stays a target of bench alone.
 
-bench keeps its target of 0.8 node visits per cycle with binning at the
+bench keeps its target of 0.8 visits per cycle with binning at the
 reset values. bench_off runs the same rays with binning off and has no
 target. The report prints its visits per cycle, rays per 1,000 cycles,
 lines and bytes read per ray and hit rate beside those of bench.
@@ -557,7 +559,7 @@ the pipe to fill, and the case passes. The figures of that run:
 =====================================  ===============  ================
 Figure                                 Case             Value
 =====================================  ===============  ================
-node visits per cycle                  bench            0.833
+visits per cycle                       bench            0.833
 rays per 1,000 cycles                  bench            17.57
 rays per 1,000 cycles                  bench_wide       22.30
 rays per 1,000 cycles                  bench_motion     13.34
@@ -589,8 +591,8 @@ figures of that run:
 =====================================  ================  ========
 Figure                                 Case              Value
 =====================================  ================  ========
-node visits per cycle                  bench             0.831
-node visits per cycle                  bench_off         0.840
+visits per cycle                       bench             0.831
+visits per cycle                       bench_off         0.840
 rays per 1,000 cycles                  bench             17.52
 rays per 1,000 cycles                  bench_off         17.70
 rays per 1,000 cycles                  bench_malformed   17.60
@@ -635,8 +637,8 @@ figures:
 =====================================  ================  ========
 Figure                                 Case              Value
 =====================================  ================  ========
-node visits per cycle                  bench             0.832
-node visits per cycle                  bench_off         0.836
+visits per cycle                       bench             0.832
+visits per cycle                       bench_off         0.836
 rays per 1,000 cycles                  bench             17.55
 rays per 1,000 cycles                  bench_off         17.62
 rays per 1,000 cycles                  bench_malformed   17.86

@@ -170,7 +170,7 @@ figures of earlier releases are in the release notes.
 
 | measurement | release 1.4 | target | make target |
 | --- | --- | --- | --- |
-| node visits per cycle, 4,096 random rays, 1,024 instances, FP32 nodes, binning at its reset values | 0.832 (17.55 rays per 1,000 cycles, 1,363 bytes read a ray) | at least 0.8, met | `test` (case `bench`) |
+| visits per cycle, counting node lines, triangle lines and instance records, as VISIT_LIMIT counts them, 4,096 random rays, 1,024 instances, FP32 nodes, binning at its reset values | 0.832 (node lines alone 0.63, 17.55 rays per 1,000 cycles, 1,363 bytes read a ray) | at least 0.8, met | `test` (case `bench`) |
 | the same with binning off | 0.836 (17.62 rays per 1,000 cycles, 1,399 bytes read a ray) | none, reported | `test` (case `bench_off`) |
 | bounce rays, binning on against off: lines read a ray | 1.60 against 1.51 | fewer with binning, missed | `test` (cases `bench_bounce`, `bench_bounce_off`) |
 | bounce rays, binning on against off: rays per 1,000 cycles | 33.81 against 33.51 (bytes read a ray 163.7 against 155.0, hit rate 92.30% against 92.72%), met | more with binning | `test` (cases `bench_bounce`, `bench_bounce_off`) |
