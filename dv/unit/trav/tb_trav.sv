@@ -438,6 +438,7 @@ module tb_trav;
   slot_t seen_hit_slot[$];
   hit_rec_t seen_hit[$];
   err_event_t seen_err[$];
+  logic [VISIT_W-1:0] pushed_visits[SLOTS];  // count stored with the slot's last push
   int unsigned sent_box = 0;
   int unsigned sent_tri = 0;
   int unsigned sent_xform = 0;
@@ -496,7 +497,12 @@ module tb_trav;
           end
         end
       end
-      if (push_valid) seen_push.push_back(push);
+      // The visit count reaches no port, so it is read where the queue
+      // writes it to the next reference RAM beside the push.
+      if (push_valid) begin
+        seen_push.push_back(push);
+        pushed_visits[push.req.slot[$clog2(SLOTS)-1:0]] <= dut.queue_out.next.visits;
+      end
       if (done_valid) seen_done.push_back(done);
       if (stack_op_valid) seen_op.push_back(stack_op);
       if (hit_wr_valid) begin
@@ -535,6 +541,17 @@ module tb_trav;
              "slot %0d push %p, expected %p", expected.req.slot, seen_push[found], expected));
       end
       seen_push.delete(found);
+    end
+  endtask
+
+  // Called after the push has been matched, so the count of that push has
+  // settled by the falling edge.
+  task automatic expect_visits(int slot, int count);
+    @(negedge clk);
+    checks++;
+    if (pushed_visits[slot] !== VISIT_W'(count)) begin
+      fail($sformatf("slot %0d pushed with visit count %0d, expected %0d", slot,
+                     pushed_visits[slot], count));
     end
   endtask
 
@@ -926,6 +943,48 @@ module tb_trav;
     expect_op(pop_op(S, 1));
     expect_done(final_done(S, TAG, ST_VISIT_LIMIT));
     expect_quiet("visit limit");
+    visit_limit = 4096;
+  endtask
+
+  // A candidate on the first of two triangles in a line, taken at a visit
+  // count equal to the limit. Reading the line again for the second triangle
+  // is no visit, and the stack entry after it ends the ray.
+  task automatic case_visit_limit_reread();
+    localparam int S = 11;
+    localparam int TAG = 'h0B0B;
+    hit_t first_cand;
+    hit_t second_cand;
+    first_cand  = tri_fields(F_2, F_0_5, F_0_5, 'hB1, 1'b0);
+    second_cand = tri_fields(F_3, '0, F_0_5, 'hB2, 1'b1);
+    visit_limit = 2;
+    send_new(S, node_ref('hB00), '0, '0, F_10, TAG);
+    expect_op(start_op(S, TAG));
+    expect_hit(S, 1'b0, fresh(F_10));
+    expect_push(fetch(S, FETCH_NODE, 'hB00, MODE_TLAS, .first(1'b1)));
+    expect_visits(S, 1);
+
+    send_box(S, 2, tri_ref(2, 'hB10), node_ref('hB20));
+    expect_op(push_op(S, 0, 1, node_ref('hB20)));
+    expect_push(fetch(S, FETCH_TRI, 'hB10, MODE_TLAS, .mask(2'b11)));
+    expect_visits(S, 2);
+
+    send_tri(S, 1'b0, '0, 1'b0, 1'b1, 1'b0, tri_found(F_2, F_0_5, F_0_5, 'hB1, 1'b0));
+    expect_done(cand_done(S, TAG, first_cand));
+    expect_quiet("candidate at the visit limit waits");
+
+    // rest of the line
+    send_cmd(S, CMD_IGNORE);
+    expect_push(fetch(S, FETCH_TRI, 'hB10, MODE_TLAS, .mask(2'b10)));
+    expect_visits(S, 2);
+
+    send_tri(S, 1'b0, '0, 1'b0, 1'b1, 1'b1, tri_found(F_3, '0, F_0_5, 'hB2, 1'b1));
+    expect_done(cand_done(S, TAG, second_cand));
+
+    // the pop takes node 0xB20, a new visit past the limit
+    send_cmd(S, CMD_IGNORE);
+    expect_op(pop_op(S, 1));
+    expect_done(final_done(S, TAG, ST_VISIT_LIMIT));
+    expect_quiet("visit limit after a line read again");
     visit_limit = 4096;
   endtask
 
@@ -1677,6 +1736,7 @@ module tb_trav;
     case_commit_then_candidate();
     case_procedural();
     case_visit_limit();
+    case_visit_limit_reread();
     case_instances();
     case_instance_edges();
     case_stack_limit();
