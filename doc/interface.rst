@@ -797,8 +797,8 @@ means:
    with NESTED_INSTANCE.
 3. A procedural leaf goes out as a candidate. It is not a visit.
 4. Otherwise every line read is one visit, and a node of either format is
-   one line. Before each line, a ray whose visit count equals VISIT_LIMIT
-   ends with VISIT_LIMIT. Then the count is incremented and the line is
+   one line. Before each line, a ray whose visit count is VISIT_LIMIT or
+   more ends with VISIT_LIMIT. Then the count is incremented and the line is
    checked against the window (WINDOW).
 
 Node
