@@ -158,6 +158,17 @@ bin_order_reset            reset with rays in the buffer, then rounds from the r
                            state
 window_after_accept        window, spill base and INVALIDATE written in the cycle after
                            an acceptance and after the unit has been idle
+reread_limit2              both candidates of a triangle line ignored, visit limit 2,
+                           ends with VISIT_LIMIT before the opaque leaf behind them
+reread_limit3              the same at visit limit 3, which reaches the opaque leaf
+                           and ends with HIT
+reread_limit4              the same at visit limit 4
+reread_limit_tlas          a low visit limit over mostly non-opaque triangles walked in
+                           TLAS mode, candidates resumed 1,500 to 3,000 cycles late, so
+                           many rays read a line again near their limit
+reread_limit_blas          the same in FP32 and wide BLASes under static and motion
+                           instances
+reread_limit_wide          the same under a wide TLAS with every candidate ignored
 bench_off                  the benchmark with binning off
 bench_bounce               bounce rays in warps from patches of the benchmark's scene
 bench_bounce_off           the bounce rays with binning off

@@ -988,8 +988,8 @@ static void commit(xrt_walk_t *w, const xrt_hit_t *hit)
 /* Returns 0 when the ray ended instead of getting the line. */
 static int visit(xrt_walk_t *w, int kind, uint32_t line, int reread)
 {
-  if (!reread || w->env->reread_is_visit) {
-    if (w->visits == w->env->visit_limit) {
+  if (!reread) {
+    if (w->visits >= w->env->visit_limit) {
       finish(w, XRT_VISIT_LIMIT, 0);
       return 0;
     }

@@ -204,7 +204,6 @@ typedef struct {
   uint64_t window_lines;
   uint32_t visit_limit;
   int stack_limit;          /* XRT_STACK_SPEC unless the ring-only option is built */
-  int reread_is_visit;      /* re-read of a line after a triangle resume counts as a visit */
   int shader_cmd;           /* every candidate gets this command, or -1 for the seeded policy */
   uint32_t spill_outside;   /* spill blocks of the ray's slot that lie outside the window */
 } xrt_env_t;

@@ -2348,6 +2348,39 @@ static void build_wide_deep(builder_t *b, xrt_scene_t *scene)
   free(nodes);
 }
 
+/* RESUME IN A LINE */
+
+/* An FP32 root over two leaves along +z: leaf A, one line with non-opaque
+   triangles at z = 5 (prim 1) and z = 6 (prim 2), and behind it leaf B with
+   one opaque triangle at z = 20 (prim 3). A ray that ignores both candidates
+   reads A's line a second time for prim 2. */
+static void build_reread(builder_t *b, xrt_scene_t *scene)
+{
+  static const float z[3] = {5.0f, 6.0f, 20.0f};
+  uint32_t leaf_a = alloc_lines(b, 1);
+  uint32_t leaf_b = alloc_lines(b, 1);
+  for (int i = 0; i < 3; i++) {
+    float v[3][3] = {{-20.0f, -20.0f, z[i]}, {20.0f, -20.0f, z[i]}, {0.0f, 20.0f, z[i]}};
+    item_t item;
+    tri_item(&item, v, (uint32_t)i + 1, i == 2);
+    write_tri(b, line_ptr(b, i < 2 ? leaf_a : leaf_b) + 64 * (i % 2), &item);
+  }
+  scene->num_triangles = 3;
+
+  uint32_t root = alloc_lines(b, 1);
+  note_node(b, root, 0);
+  const float lo_a[3] = {-20.0f, -20.0f, 4.5f}, hi_a[3] = {20.0f, 20.0f, 6.5f};
+  const float lo_b[3] = {-20.0f, -20.0f, 19.5f}, hi_b[3] = {20.0f, 20.0f, 20.5f};
+  set_child(b, root, 0, (1u << 30) | (1u << 28) | leaf_a, lo_a, hi_a);
+  set_child(b, root, 1, (1u << 30) | leaf_b, lo_b, hi_b);
+  write_empty_slot(b, root, 2);
+  write_empty_slot(b, root, 3);
+
+  scene->tlas_root = root;
+  memcpy(scene->bounds_lo, lo_a, sizeof lo_a);
+  memcpy(scene->bounds_hi, hi_b, sizeof hi_b);
+}
+
 /* SCENE */
 
 int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
@@ -2398,6 +2431,8 @@ int xrt_scene_build(xrt_scene_t *scene, const xrt_cfg_t *cfg)
       build_wide_deep(&b, scene);
     else
       build_deep(&b, scene);
+  } else if (!strcmp(kind, "reread")) {
+    build_reread(&b, scene);
   } else if (!strcmp(kind, "blas")) {
     blas_t blas = build_blas(&b, blas_kind, 0);
     b.orient = blas_orient;
@@ -2815,7 +2850,6 @@ void xrt_scene_env(xrt_env_t *env, xrt_scene_t *scene, const xrt_cfg_t *cfg)
   if (env->stack_limit > XRT_MAX_STACK)
     env->stack_limit = XRT_MAX_STACK;
 #endif
-  env->reread_is_visit = (int)xrt_cfg_num(cfg, "reread_is_visit", 0);
   env->shader_cmd = (int)xrt_cfg_num(cfg, "shader_cmd", -1);
 }
 
@@ -3460,6 +3494,17 @@ void xrt_rays_build(xrt_rayset_t *set, const xrt_scene_t *scene, const xrt_cfg_t
       ray->flags = (uint16_t)xrt_cfg_num(cfg, "chain_flags", 0);
       if (first_hit > 0 && chance(&rng, first_hit))
         ray->flags |= XRT_RF_TERMINATE_ON_FIRST_HIT;
+    } else if (!strcmp(kind, "reread")) {
+      /* along +z through both leaves of the reread scene */
+      ray->origin[0] = 0.1f;
+      ray->origin[1] = -0.2f;
+      ray->origin[2] = -1.0f;
+      ray->dir[0] = 0.0f;
+      ray->dir[1] = 0.0f;
+      ray->dir[2] = 1.0f;
+      ray->tmin = 0.0f;
+      ray->mask = 0xFF;
+      ray->flags = 0;
     } else if (!strcmp(kind, "planes")) {
       /* origins on integer slab planes, zero direction components of both signs */
       int size = (int)xrt_cfg_num(cfg, "grid", 6);
