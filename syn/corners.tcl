@@ -68,6 +68,16 @@ close $figures
 set kit_dir $::env(OBJECTS_DIR)/bc_kit
 file mkdir $kit_dir
 write_sdc $kit_dir/constraints.sdc
+
+# The driving cells of the ports are written with the WC library, which is
+# not read here, so they look the cell up by name instead.
+set channel [open $kit_dir/constraints.sdc r]
+set constraints [read $channel]
+close $channel
+regsub -all -line {^set_driving_cell -library \S+ } $constraints {set_driving_cell } constraints
+set channel [open $kit_dir/constraints.sdc w]
+puts -nonewline $channel $constraints
+close $channel
 set script [open $kit_dir/time.tcl w]
 puts $script [format {
   foreach lib {%s} {

@@ -132,6 +132,7 @@ if {[string match {*_p_design} $unit]} {
 # Boundary of every port of this unit that is not split in half
 set input_boundary {}
 set output_boundary {}
+set output_receivers {}
 foreach {kind driver receivers} $connections {
   set boundary [set boundary_$kind]
   lassign [split $driver .] driver_unit driver_port
@@ -143,6 +144,7 @@ foreach {kind driver receivers} $connections {
   }
   if {$driver_unit eq $unit} {
     dict set output_boundary $driver_port $boundary
+    dict set output_receivers $driver_port $receivers
   }
   foreach receiver $receivers {
     lassign [split $receiver .] receiver_unit receiver_port
@@ -176,6 +178,33 @@ dict for {port boundary} $output_boundary {
     error "port budget names $port, which $unit does not have"
   }
   set_output_delay -clock clk_io -max [expr {$clock_period - $boundary}] $ports
+}
+
+# PORT DRIVE AND LOAD
+# A route between units is taken to end at a BUFx4 repeater in front of each
+# receiving port, so every input is driven by that cell, and every output
+# carries one route and one repeater pin for each receiving unit and port.
+# The top is about as wide as the root of the summed unit core areas (694 um),
+# so a route to one of its twelve units runs about one unit pitch, 694 um /
+# sqrt(12), on signal wire of 0.173 fF/um. The repeater's input transition is
+# the rising slew of a BUFx4 driving that route at the slow corner.
+set port_drive_cell BUFx4_ASAP7_75t_R
+set repeater_pin_load 0.51 ;# fF
+set route_per_unit 200 ;# um
+set wire_capacitance 0.173 ;# fF/um
+set port_input_transition 135
+
+set_driving_cell -lib_cell $port_drive_cell -pin Y -input_transition_rise $port_input_transition \
+  -input_transition_fall $port_input_transition $clocked_inputs
+set_load [expr {$route_per_unit * $wire_capacitance + $repeater_pin_load}] [all_outputs]
+dict for {port receivers} $output_receivers {
+  set receiving_units {}
+  foreach receiver $receivers {
+    lappend receiving_units [lindex [split $receiver .] 0]
+  }
+  set route [expr {[llength [lsort -unique $receiving_units]] * $route_per_unit}]
+  set_load [expr {$route * $wire_capacitance + [llength $receivers] * $repeater_pin_load}] \
+    [get_ports -quiet [list $port "$port\[*\]"]]
 }
 
 # RESET
