@@ -64,9 +64,12 @@ pnr-report: pnr-layout
 
 # EQUIVALENCE
 # eqcheck refuses inputs in its working folder, so they go one folder below.
+# The check copies the routed netlist and the stages, so it waits for the
+# layout. Under make -j it could otherwise read an earlier run's files. To
+# check the last layout again without redoing it, add -o pnr-layout.
 PNR_EQ = $(PNR_WORK)/eqcheck
 
-pnr-eqcheck:
+pnr-eqcheck: pnr-layout
 	@[ -n "$(PNR_UNIT)" ] || { echo "pnr: PNR_UNIT is not set"; exit 1; }
 	rm -rf $(PNR_EQ)
 	mkdir -p $(PNR_EQ)/in

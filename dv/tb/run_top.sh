@@ -45,9 +45,11 @@ run_case() {
     if [ -z "$FOUR_STATE_SIM" ]; then
       echo "ERROR FOUR_STATE_SIM names no four-state simulator" > "$log"
       code=1
+    elif [ -z "$TB_SV" ]; then
+      echo "ERROR TB_SV names no testbench sources (make test-top-four-state sets it)" > "$log"
+      code=1
     else
-      timeout 900 $FOUR_STATE_SIM "$build" tb_top "$seed" -f rtl/xrt_top.f -f rtl/xrt_macros_sim.f \
-        dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_waits.sv dv/tb/tb_cover.sv dv/tb/tb_top.sv \
+      timeout 900 $FOUR_STATE_SIM "$build" tb_top "$seed" -f rtl/xrt_top.f -f rtl/xrt_macros_sim.f $TB_SV \
         dv/ref/xrt_ref.c dv/ref/xrt_scene.c dv/tb/xrt_tb_dpi.c dv/tb/xrt_tb_regs.c -Idv/ref -Isw \
         +case="$config" > "$log" 2>&1
       code=$?
@@ -89,7 +91,7 @@ for name in "$@"; do
     [ -n "$(known_reason "case:$name")" ] && echo "     case:$name is listed as a known issue but passed"
   else
     failed=$((failed + 1))
-    reason=$(grep -m1 -E '^ERROR|%Error' "$log" | cut -c1-160)
+    reason=$(grep -m1 -E '^ERROR|%Error|: error:' "$log" | cut -c1-160)
     if [ -n "$(known_reason "case:$name")" ]; then
       echo "FAIL $name (${elapsed} s, known issue) $reason"
       apply "case:$name"

@@ -23,7 +23,8 @@ TB_CASES ?= blas_opaque blas_random zero_dir_planes ancestor_loop bad_rays windo
             orient_resume_evicted orient_planes \
             bin_off_random bin_octant_random bin_backpressure bin_reset_traffic bin_writes bin_one_cell \
             bin_every_cell bin_malformed window_after_accept \
-            bin_order_cell bin_order_octant bin_order_skip bin_order_writes bin_order_reset
+            bin_order_cell bin_order_octant bin_order_skip bin_order_writes bin_order_reset \
+            reread_limit2 reread_limit3 reread_limit4 reread_limit_tlas reread_limit_blas reread_limit_wide
 TB_TARGET_CASES ?= bench bench_malformed bench_wide bench_motion bench_thin bench_thin_aabb bench_off \
                    bench_bounce bench_bounce_off
 TB_BENCH ?= bench_blas bench bench_malformed bench_wide bench_motion bench_thin bench_thin_aabb bench_off \
@@ -134,9 +135,11 @@ bin-study: $(TB_BUILD)/xrt_cache_sim
 	  grep '^BIN' $(TB_BUILD)/bin_study.log; \
 	done; done
 
+# The four-state run takes the testbench sources of the two-state build.
 test-top-four-state: $(TB_BUILD)/xrt_ref_test
 	mkdir -p $(TB_BUILD)/four_state
-	TB_SIM=four_state FOUR_STATE_SIM="$(FOUR_STATE_SIM)" sh dv/tb/run_top.sh $(TB_BUILD)/four_state $(TB_KNOWN) $(TB_CASES)
+	TB_SIM=four_state FOUR_STATE_SIM="$(FOUR_STATE_SIM)" TB_SV="$(TB_SV)" \
+	  sh dv/tb/run_top.sh $(TB_BUILD)/four_state $(TB_KNOWN) $(TB_CASES)
 
 # BUILD CHECK
 # The cases run in the plain testbench of make test and in the instrumented one
