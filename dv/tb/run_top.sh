@@ -138,7 +138,7 @@ target() {
 }
 
 if has_case bench; then
-  target visits_per_cycle "$(figure bench visits_per_cycle)" 0.8 at-least "node visits per cycle, case bench"
+  target visits_per_cycle "$(figure bench visits_per_cycle)" 0.8 at-least "visits per cycle, node lines, triangle lines and instance records, case bench"
   # scheduler wait from ready to pick, no target
   if [ -z "$(figure bench pick_wait_max)" ]; then
     echo "MEASURE pick_wait not measured (ready to pick at the scheduler, case bench)"
@@ -237,7 +237,7 @@ if has_case bench && has_case bench_off; then
     echo "MEASURE bench_off not measured"
     unexpected=$((unexpected + 1))
   else
-    echo "MEASURE bench_off $(figure bench_off visits_per_cycle) node visits a cycle against $(figure bench visits_per_cycle) of bench, rays per 1,000 cycles $plain against $binned, lines read a ray $(figure bench_off lines_per_ray) against $(figure bench lines_per_ray), bytes read a ray $(figure bench_off bytes_per_ray) against $(figure bench bytes_per_ray), hit rate $(figure bench_off hit_rate) against $(figure bench hit_rate) (binning off, no target)"
+    echo "MEASURE bench_off $(figure bench_off visits_per_cycle) visits a cycle against $(figure bench visits_per_cycle) of bench, rays per 1,000 cycles $plain against $binned, lines read a ray $(figure bench_off lines_per_ray) against $(figure bench lines_per_ray), bytes read a ray $(figure bench_off bytes_per_ray) against $(figure bench bytes_per_ray), hit rate $(figure bench_off hit_rate) against $(figure bench hit_rate) (binning off, no target)"
   fi
 fi
 
