@@ -40,7 +40,7 @@ The top level is ``xrt_top``. Its parameter ``CFG`` is one ``xrt_cfg_t``
 configuration struct, and every payload is a type parameter whose default is
 the struct of the same name in ``xrt_pkg``. The sizes in this document are
 those of the default ``CFG``, the only configuration supported for
-``xrt_top``. ``XRT_CFG_SMALL`` in ``xrt_pkg`` serves unit tests and proofs.
+``xrt_top``. ``XRT_CFG_SMALL`` in ``xrt_pkg`` serves unit tests alone.
 
 ========================  ======  ===========  ===================================
 Port group                Dir     Protocol     Payload
@@ -797,7 +797,8 @@ means:
    with NESTED_INSTANCE.
 3. A procedural leaf goes out as a candidate. It is not a visit.
 4. Otherwise every line read is one visit, and a node of either format is
-   one line. Before each line, a ray whose visit count is VISIT_LIMIT or
+   one line. The exception is a triangle line read again after a candidate
+   (see Candidates and resume). Before each line, a ray whose visit count is VISIT_LIMIT or
    more ends with VISIT_LIMIT. Then the count is incremented and the line is
    checked against the window (WINDOW).
 
@@ -1265,5 +1266,5 @@ A BAD_MATRIX entry carries the ray's slot and tag. A BAD_RESUME entry carries
 tag 0 and the slot of its handle. A log pop makes room for events from the
 next cycle on.
 
-``irq`` is a register: it is high in a cycle when, in the cycle before,
+``irq`` is registered, so it is high in a cycle when, in the cycle before,
 IRQ_ENABLE.LOG was set and the log was not empty.

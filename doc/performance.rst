@@ -19,12 +19,12 @@ triangle line. Record deliveries steal a pick of the scheduler only after
 four cycles, like any other replay. With deliveries that steal a pick at
 once, the benchmark measured 0.795 visits per cycle.
 
-The throughput target is a count of visits per cycle, counting node lines,
-triangle lines and instance records, as VISIT_LIMIT counts them. Node visits
-a ray in the tables below count node lines alone. On the release 1.4 RTL,
-bench makes 47.44 visits a ray, 35.90 of them node lines, at 17.55 rays per
-1,000 cycles, which is 0.832 visits a cycle and 0.63 node lines a cycle
-(``make test``, case bench).
+The throughput target counts visits per cycle, counting node lines, triangle
+lines and instance records, as VISIT_LIMIT counts them. Node visits a ray in
+the tables below count node lines alone. On the release 1.4 RTL, bench makes
+47.44 visits a ray, 35.90 of them node lines, at 17.55 rays per 1,000 cycles,
+which is 0.832 visits a cycle and 0.63 node lines a cycle (``make test``,
+case bench).
 
 We measured the candidate policies in the cache model, ``xrt_cache_sim`` with
 128 miss registers and a 100-cycle loop and the options in brackets.

@@ -475,6 +475,11 @@ Targets
 ``make test`` prints each target of the requirements with the figure that
 the named case measured. A missed target fails the run unless the
 known-issues list names it, and a figure that is missing always fails it.
+The visits per cycle of bench are the lines delivered to the three pipes
+(PERF_VISITS_BOX, PERF_VISITS_TRI and PERF_VISITS_XFORM) over the cycles of
+the run. Every triangle of bench is opaque and no line of it fails, so no
+line is read again after a candidate, and these are the visits that
+VISIT_LIMIT counts.
 
 ========================  ================  ===============  ==================================
 Target name               Limit             Case             Figure
@@ -544,8 +549,8 @@ and a case whose ``expect_min_oriented`` is not reached fails.
 
 bench_motion runs the benchmark with every instance a motion record and
 random ray times. It has no target, and the report prints its rays per
-1,000 cycles and bytes read per ray beside those of bench. Node visits per
-cycle stays a target of bench alone.
+1,000 cycles and bytes read per ray beside those of bench. Visits per cycle
+stays a target of bench alone.
 
 bench keeps its target of 0.8 visits per cycle with binning at the
 reset values. bench_off runs the same rays with binning off and has no
