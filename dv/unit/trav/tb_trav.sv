@@ -678,6 +678,16 @@ module tb_trav;
     new_valid <= 1'b0;
   endtask
 
+  // A slot is given to a new ray only once its spill writes and fill have
+  // ended, as the return unit frees it.
+  task automatic free_slot(int slot);
+    for (int wait_cycles = 0; wait_cycles < 4 * TIMEOUT && slot_axi_busy[slot]; wait_cycles++) begin
+      @(posedge clk);
+    end
+    checks++;
+    if (slot_axi_busy[slot]) fail($sformatf("slot %0d still busy on the stack's port", slot));
+  endtask
+
   // Pipe results are queued and driven one a cycle by the driver below.
   box_out_t   box_send  [$];
   tri_out_t   tri_send  [$];
@@ -1399,6 +1409,7 @@ module tb_trav;
 
   child_ref_t model_stack[$];
   bit model_marked;
+  bit model_ended;  // the final response of the ray has been checked
 
   function automatic bit taken(child_ref_t child, ray_flags_t flags);
     return !((child[31:30] == 2'd1) && flags[RF_SKIP_TRIANGLES]) &&
@@ -1430,6 +1441,7 @@ module tb_trav;
   task automatic model_start(int slot, child_ref_t root, ray_flags_t flags, int tag);
     model_stack.delete();
     model_marked = 1'b0;
+    model_ended  = 1'b0;
     send_new(slot, root, flags, '0, F_10, tag);
     expect_op(start_op(slot, tag));
     expect_hit(slot, 1'b0, fresh(F_10));
@@ -1441,6 +1453,7 @@ module tb_trav;
   task automatic model_pop(int slot, int tag);
     if (model_stack.size() == 0) begin
       expect_done(final_done(slot, tag, model_marked ? ST_STACK_OVERFLOW : ST_MISS));
+      model_ended = 1'b1;
     end else begin
       expect_op(pop_op(slot, model_stack.size()));
       expect_push(fetch_of(slot, model_stack.pop_back(), MODE_TLAS));
@@ -1499,24 +1512,34 @@ module tb_trav;
     localparam ray_flags_t SKIP_PROC = 16'(1 << RF_SKIP_PROCEDURAL);
     ray_flags_t flags;
     int slot;
+    int tag;
     int counts[$];
     int kinds[$];
     counts = {1, 2, 3, 4, 5, 6, 7, 8, 0, 8, 8, 3, 0, 0, 7, 8, 1, 6, 8, 5, 8, 2, 8, 4, 8, 7, 8};
     for (int run = 0; run < 3; run++) begin
       slot  = 50 + run;
+      tag   = 'h5000 + run;
       flags = (run == 0) ? SKIP_TRI : (run == 1) ? SKIP_PROC : (SKIP_TRI | SKIP_PROC);
       // both node formats, and the leaf kinds that this run drops
       kinds = (run == 0) ? '{0, 1, 2} : (run == 1) ? '{0, 1, 3} : '{0, 1, 2, 3};
-      model_start(slot, wide_ref(slot * 'h10000), flags, 'h5000 + run);
+      model_start(slot, wide_ref(slot * 'h10000), flags, tag);
       foreach (counts[n]) begin
         child_ref_t children[$];
+        // A drawn box can leave nothing on an empty stack, which ends the
+        // ray, so the counts after it go to a new ray in the same slot.
+        if (model_ended) begin
+          expect_quiet($sformatf("eight children, run %0d, ray 0x%0h ended", run, tag));
+          free_slot(slot);
+          tag = tag + 'h100;
+          model_start(slot, wide_ref(slot * 'h10000), flags, tag);
+        end
         children.delete();
         for (int i = 0; i < counts[n]; i++) begin
           children.push_back(draw_child(slot, kinds[$urandom_range(0, kinds.size()-1)]));
         end
-        model_box(slot, 'h5000 + run, flags, children);
+        model_box(slot, tag, flags, children);
       end
-      model_unwind(slot, 'h5000 + run);
+      if (!model_ended) model_unwind(slot, tag);
       expect_quiet($sformatf("eight children, run %0d", run));
     end
   endtask
@@ -1716,7 +1739,9 @@ module tb_trav;
   endtask
 
   initial begin
-    rst_n = 1'b0;
+    // The reset must fall after time 0, or a random start value of 0 gives
+    // no edge and the asynchronous resets wait for the first clock edge.
+    rst_n = 1'b1;
     hold_force <= 1'b0;
     b_fail_next = 1'b0;
     r_stop = 1'b0;
@@ -1727,6 +1752,7 @@ module tb_trav;
     ferr = '0;
     cmd_valid = 1'b0;
     cmd = '0;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
