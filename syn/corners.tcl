@@ -74,7 +74,7 @@ write_sdc $kit_dir/constraints.sdc
 set channel [open $kit_dir/constraints.sdc r]
 set constraints [read $channel]
 close $channel
-regsub -all -line {^set_driving_cell -library \S+ } $constraints {set_driving_cell } constraints
+regsub -all -- { -library \S+ -lib_cell } $constraints { -lib_cell } constraints
 set channel [open $kit_dir/constraints.sdc w]
 puts -nonewline $channel $constraints
 close $channel

@@ -188,22 +188,26 @@ dict for {port boundary} $output_boundary {
 # so a route to one of its twelve units runs about one unit pitch, 694 um /
 # sqrt(12), on signal wire of 0.173 fF/um. The repeater's input transition is
 # the rising slew of a BUFx4 driving that route at the slow corner.
+#
+# Drive and load apply to setup and to the slew and capacitance limits only.
+# A real route can be far shorter than the estimate, so hold is still timed
+# with unloaded outputs and ideal inputs, as the port budgets assume.
 set port_drive_cell BUFx4_ASAP7_75t_R
 set repeater_pin_load 0.51 ;# fF
 set route_per_unit 200 ;# um
 set wire_capacitance 0.173 ;# fF/um
 set port_input_transition 135
 
-set_driving_cell -lib_cell $port_drive_cell -pin Y -input_transition_rise $port_input_transition \
+set_driving_cell -max -lib_cell $port_drive_cell -pin Y -input_transition_rise $port_input_transition \
   -input_transition_fall $port_input_transition $clocked_inputs
-set_load [expr {$route_per_unit * $wire_capacitance + $repeater_pin_load}] [all_outputs]
+set_load -max [expr {$route_per_unit * $wire_capacitance + $repeater_pin_load}] [all_outputs]
 dict for {port receivers} $output_receivers {
   set receiving_units {}
   foreach receiver $receivers {
     lappend receiving_units [lindex [split $receiver .] 0]
   }
   set route [expr {[llength [lsort -unique $receiving_units]] * $route_per_unit}]
-  set_load [expr {$route * $wire_capacitance + [llength $receivers] * $repeater_pin_load}] \
+  set_load -max [expr {$route * $wire_capacitance + [llength $receivers] * $repeater_pin_load}] \
     [get_ports -quiet [list $port "$port\[*\]"]]
 }
 
