@@ -191,16 +191,20 @@ dict for {port boundary} $output_boundary {
 #
 # Drive and load apply to setup and to the slew and capacitance limits only.
 # A real route can be far shorter than the estimate, so hold is still timed
-# with unloaded outputs and ideal inputs, as the port budgets assume.
+# with unloaded outputs and ideal inputs, as the port budgets assume. The
+# ports take the kit's slew limit of cell pins too, because an output's edge
+# at the route is the next unit's input edge.
 set port_drive_cell BUFx4_ASAP7_75t_R
 set repeater_pin_load 0.51 ;# fF
 set route_per_unit 200 ;# um
 set wire_capacitance 0.173 ;# fF/um
 set port_input_transition 135
+set max_transition 320
 
 set_driving_cell -max -lib_cell $port_drive_cell -pin Y -input_transition_rise $port_input_transition \
   -input_transition_fall $port_input_transition $clocked_inputs
 set_load -max [expr {$route_per_unit * $wire_capacitance + $repeater_pin_load}] [all_outputs]
+set_max_transition $max_transition [current_design]
 dict for {port receivers} $output_receivers {
   set receiving_units {}
   foreach receiver $receivers {
