@@ -181,24 +181,17 @@ dict for {port boundary} $output_boundary {
 }
 
 # PORT DRIVE AND LOAD
-# A route between units is taken to end at a BUFx4 repeater in front of each
-# receiving port, so every input is driven by that cell, and every output
-# carries one route and one repeater pin for each receiving unit and port.
-# The top is about as wide as the root of the summed unit core areas (694 um),
-# so a route to one of its twelve units runs about one unit pitch, 694 um /
-# sqrt(12), on signal wire of 0.173 fF/um. The repeater's input transition is
-# the rising slew of a BUFx4 driving that route at the slow corner.
-#
-# Drive and load apply to setup and to the slew and capacitance limits only.
-# A real route can be far shorter than the estimate, so hold is still timed
-# with unloaded outputs and ideal inputs, as the port budgets assume. The
-# ports take the kit's slew limit of cell pins too, because an output's edge
-# at the route is the next unit's input edge.
+# Every route between units is taken to run one unit pitch (the root of the
+# summed unit core areas over the root of twelve, 694 um / 3.46) to a BUFx4
+# repeater in front of each receiving unit. Drive and load apply to setup and
+# the limits only, because a real route can be far shorter and hold must not
+# rest on it. Ports take the kit's slew limit too, as an output's edge is the
+# next unit's input edge.
 set port_drive_cell BUFx4_ASAP7_75t_R
-set repeater_pin_load 0.51 ;# fF
+set repeater_pin_load 0.51 ;# fF, BUFx4 input
 set route_per_unit 200 ;# um
-set wire_capacitance 0.173 ;# fF/um
-set port_input_transition 135
+set wire_capacitance 0.173 ;# fF/um, signal wire of the flow
+set port_input_transition 135 ;# BUFx4 into one route at SS
 set max_transition 320
 
 set_driving_cell -max -lib_cell $port_drive_cell -pin Y -input_transition_rise $port_input_transition \
