@@ -599,3 +599,65 @@ than in the plan.
      - proofs ``merge_slots4``, ``merge_slots4_epoch2`` and
        ``merge_slots8``; cover task ``cover_slots4``; scheduler unit test
        with merges beside age picks of each class
+
+Release 1.4 review
+------------------
+
+These faults of release 1.4 lie in traversal control, the visit rule of the
+specification, the layout constraints and two flow targets. Rules that the
+specification left open, but that the RTL already kept, are stated in the
+interface specification and have no row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A ray at visit count 2 under VISIT_LIMIT 2 gets a candidate on the
+       first triangle of a line and is answered with ignore. Traversal
+       control reads the line again for the second triangle as a new visit,
+       so the ray ends with VISIT_LIMIT before the second candidate goes
+       out, and under VISIT_LIMIT 3 it ends with VISIT_LIMIT instead of HIT.
+     - medium
+     - The rest-of-line branch of the resume fetches the line with no visit
+       check and no increment. The reference model never counts that read
+       either, and its option to count it is gone.
+     - traversal unit test (re-read at the limit, count read back); cases
+       ``reread_limit2``, ``reread_limit3``, ``reread_limit4``,
+       ``reread_limit_tlas``, ``reread_limit_blas`` and
+       ``reread_limit_wide``; mutant m75
+   * - The specification ended a ray whose visit count equals VISIT_LIMIT,
+       and a write of VISIT_LIMIT applies to rays in flight, so a ray past a
+       lowered limit would never end. The RTL ends it.
+     - low
+     - The specification and the reference model end a ray whose count is
+       VISIT_LIMIT or more.
+     - no case lowers VISIT_LIMIT under a ray, so the change is by reading
+   * - Every unit layout was signed off with no load on its outputs and an
+       ideal edge at its inputs, so neither half of a path between units
+       paid for the route between them. The register outputs of xrt_ctrl to
+       five units, the slot release of xrt_return and rst_n to every unit
+       were the widest of them.
+     - medium
+     - The constraints drive every input through a BUFx4 that sees the edge
+       of a routed wire, load every output with a route and a repeater pin
+       for each receiving unit, and give the ports the kit's slew limit.
+       Drive and load apply to setup and the limits, and hold keeps the
+       budgets' unloaded ports. Every unit was laid out again under them.
+     - ``make pnr``, all twelve units met at WC and BC and proved equal
+       (layout notes)
+   * - Under ``make -j`` the equivalence step of a unit layout started
+       together with the layout, and could read the previous run's routed
+       netlist or a stages folder being rewritten.
+     - low
+     - The equivalence step depends on the layout.
+     - ``make -n`` order of ``pnr-unit``, one-off
+   * - The four-state top-level build listed its testbench files by hand and
+       missed the turn monitor, so every case of ``make test-top-four-state``
+       failed to elaborate.
+     - low
+     - The four-state run takes the testbench files of the two-state build.
+     - ``make test-top-four-state`` (test plan)

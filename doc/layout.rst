@@ -15,6 +15,22 @@ connection is split in half unless its driver takes it straight from a
 register or one side's logic is long, and the SDC lists those. ``make synth``
 times the whole flattened top once more, by the synthesis estimate.
 
+Every input port is driven by a BUFx4 whose own input sees a 135 ps edge, and
+every output port carries, for each receiving unit, 200 um of signal wire
+(0.173 fF/um) and a BUFx4 input pin (0.51 fF) for each receiving port. A route
+is taken to end at a repeater in front of each receiving unit, and 200 um is
+one unit pitch of a top whose area is the sum of the unit cores (694 um wide
+for twelve units). An output to one unit thus carries 35.1 fF, and each bit of
+the register outputs of xrt_ctrl, which reach nine ports of five units,
+carries 177.6 fF. The 135 ps edge is that of a BUFx4 driving one route at the
+slow corner. Drive and load apply to setup and to the slew and capacitance
+limits only. A real route can be far shorter than the estimate, so hold is
+timed with unloaded outputs and ideal inputs, as the port budgets assume.
+Ports also take the kit's slew limit of 320 ps, because an output's edge is
+the next unit's input edge. The BC timing on the kit's own FF files reads the
+driving cell by name, because the constraints that the layout writes name it
+in the WC library.
+
 Up to the clock tree the port delays refer to a virtual clock that takes the
 latency of the unit's own tree. Once the tree is built they move to the
 tree's own clock, counted from its earliest leaf for hold and its latest for
@@ -45,141 +61,124 @@ issues list the figures.
      - router violations
      - netlist equal to RTL
    * - xrt_mem_port
-     - 301.3 / 18.7
-     - 404.2 / 11.8
-     - 4,738
-     - 1,005
+     - 315.5 / 22.1
+     - 384.3 / 10.4
+     - 4,688
+     - 832
      - 0
-     - 566 / 1,779
+     - 571 / 1,781
      - 0
      - yes
    * - xrt_ctrl
-     - 209.3 / 28.3
-     - 311.2 / 14.6
-     - 15,972
-     - 11
+     - 101.4 / 27.1
+     - 258.3 / 15.0
+     - 16,259
+     - 5
      - 0
-     - 2,286 / 4,248
+     - 2,334 / 4,280
      - 0
      - yes
    * - xrt_sched
-     - 297.2 / 31.9
-     - 662.9 / 13.6
-     - 38,969
-     - 179
+     - 379.4 / 27.4
+     - 699.6 / 14.4
+     - 39,356
+     - 105
      - 2
-     - 4,640 + 562 macros / 9,899
+     - 4,669 + 562 macros / 9,905
      - 0
      - yes
    * - xrt_return
-     - 241.2 / 34.5
-     - 329.2 / 7.3
-     - 25,789
-     - 1,987
+     - 187.7 / 28.9
+     - 299.4 / 13.4
+     - 26,282
+     - 2,258
      - 8
-     - 3,616 + 2,247 macros / 10,655
+     - 3,657 + 2,247 macros / 10,660
      - 0
      - yes
    * - xrt_trav
-     - 162.6 / 37.7
-     - 311.6 / 8.9
-     - 42,110
-     - 6,711
+     - 168.1 / 34.8
+     - 297.1 / 8.7
+     - 40,814
+     - 5,404
      - 26
-     - 5,599 + 6,742 macros / 31,219
+     - 5,555 + 6,742 macros / 31,219
      - 0
      - yes
    * - xrt_intake
-     - 237.9 / 18.8
-     - 324.4 / 8.4
-     - 79,647
-     - 6,415
+     - 207.7 / 34.7
+     - 310.8 / 8.2
+     - 78,144
+     - 3,125
      - 12
-     - 11,304 + 3,371 macros / 27,082
+     - 11,221 + 3,371 macros / 27,269
      - 0
      - yes
    * - xrt_raystore
-     - 258.2 / 38.7
-     - 331.4 / 7.2
-     - 11,448
-     - 3,129
+     - 181.9 / 71.0
+     - 297.6 / 13.5
+     - 15,863
+     - 6,264
      - 42
-     - 1,446 + 11,798 macros / 48,589
+     - 1,803 + 11,798 macros / 48,600
      - 0
      - yes
    * - xrt_box
-     - 293.4 / 20.9
-     - 1137.6 / 4.3
-     - 346,708
-     - 11,921
+     - 273.8 / 7.6
+     - 1101.0 / 4.1
+     - 347,663
+     - 11,926
      - 0
-     - 48,318 / 91,217
+     - 48,309 / 91,380
      - 0
      - yes
    * - xrt_stack
-     - 230.5 / 30.1
-     - 318.1 / 9.9
-     - 110,025
-     - 1,198
+     - 143.1 / 24.0
+     - 282.2 / 9.5
+     - 112,434
+     - 1,502
      - 20
-     - 15,175 + 5,618 macros / 38,763
+     - 15,273 + 5,618 macros / 38,806
      - 0
      - yes
    * - xrt_fetch
-     - 125.7 / 21.3
-     - 183.8 / 13.4
-     - 137,173
-     - 3,824
+     - 87.8 / 25.6
+     - 168.5 / 13.9
+     - 140,211
+     - 2,067
      - 12
-     - 19,102 + 23,621 macros / 112,743
+     - 19,250 + 23,621 macros / 112,743
      - 0
      - yes
    * - xrt_xform
-     - 173.3 / 15.1
-     - 887.8 / 5.2
-     - 204,944
-     - 5,579
+     - 270.4 / 18.1
+     - 920.7 / 5.6
+     - 206,135
+     - 6,130
      - 0
-     - 28,002 / 52,943
+     - 28,078 / 52,993
      - 0
      - yes
    * - xrt_tri
-     - 184.5 / 26.2
-     - 1127.9 / 5.3
-     - 196,865
-     - 6,110
+     - 210.3 / 18.6
+     - 1100.6 / 5.2
+     - 197,283
+     - 5,965
      - 0
-     - 27,500 / 52,089
+     - 27,493 / 52,102
      - 0
      - yes
 
 
 Every figure is from ``make pnr-unit PNR_UNIT=unit``, and ``make pnr`` runs
-all twelve. Six units were laid out on the release 1.4 RTL: xrt_intake (bin
-buffer in 12 fakeregfile_128x64 tiles), xrt_ctrl (bin registers and
-counters, VERSION), xrt_box (one XF adder for the nearest and directed sums,
-hold repaired to 6 ps), xrt_tri, whose testers take that adder at nearest
-rounding, and xrt_sched and xrt_trav, where the age epoch counts every ray
-that takes a slot. The triangle layout came out cell for cell as on release
-1.3, with the same slacks, as expected from logic that the merge left as it
-was. The worst scheduler path, from pick_ready into the express order's
-count, lies outside the changed logic and has 77 ps less setup slack than in
-the release 1.3 layout. After the intake layout, the bin buffer and intake
-took one free-entry allocator module and the control unit a claim width from
-the package. eqy proved the new text of xrt_bin, xrt_intake and xrt_ctrl
-equal to the laid-out text at their default sizes, the intake from its reset
-state, so those layouts stand. xrt_fetch keeps its layout of the release 1.3
-RTL (box result FIFO of 52 entries and the ray direction to the box pipe),
-which ran before a last change of the assertions of four FP blocks of the
-box pipe that synthesis does not read. xrt_raystore, xrt_return, xrt_stack
-and xrt_xform keep their release 1.2 layouts and xrt_mem_port its release
-1.0 layout, because neither their RTL nor the types and sizes they use
-changed since. Cell counts are those of the routed netlist, hold buffers
-included, and no pin of any unit is past its maximum slew, capacitance or
-fanout. The BC figures are the same when each routed unit is timed on the
-kit's own FF files. The equivalence checker compares each routed netlist
-with its RTL from one reset cycle, with every read of the reference defined
-and the RAM macros compared at their pins.
+all twelve. Every unit was laid out on the release 1.4 RTL with the visit fix
+of traversal control and the port drive and load above, each in 1 to 11
+minutes with its equivalence check. Cell counts are those of the routed
+netlist, hold buffers included, and no pin of any unit is past its maximum
+slew, capacitance or fanout. The BC figures are the same when each routed unit
+is timed on the kit's own FF files. The equivalence checker compares each
+routed netlist with its RTL from one reset cycle, with every read of the
+reference defined and the RAM macros compared at their pins.
 
 The register files and RAM tiles have every signal pin on one vertical edge,
 on M4, with the macro's own supply pins 24 nm inside. Placed by the macro

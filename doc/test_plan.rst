@@ -686,6 +686,11 @@ with a starvation pick, max            motion_latency    37
 BLAS exit, uncontended max             motion_latency    4
 =====================================  ================  ========
 
+With the six re-read cases added and the rest of a line read again without a
+visit, the instrumented run of a make ci rehearsal passed all 108 cases with
+every figure above unchanged. The four-state simulator passed every case of
+the list (``make test-top-four-state``), the longest, deep_stack, in 41 s.
+
 The good-ray ratio of bench_malformed against bench is then 1.018.
 
 Cycle counts and the build

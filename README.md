@@ -181,16 +181,17 @@ figures of earlier releases are in the release notes.
 | instance record to first BLAS lookup, no load | 38 cycles; uncontended maxima 39 static, 39 motion, 37 with a starvation pick | at most 40, met | `test` (cases `latency`, `motion_latency`) |
 | BLAS exit to next TLAS lookup, no load | 3 cycles; uncontended maximum 4 | at most 4, met | `test` (cases `latency`, `motion_latency`) |
 | the same two under the benchmark's load | entry: median 43, maximum 178; exit: median 5, maximum 28 | reported, see known issues | `test` (case `bench`) |
-| top-level cases, bit-exact against the reference model | 102 of 102 cases, the nine benchmark runs among them, in the instrumented run of a make ci rehearsal; the benchmark and latency cases also in a plain run, with the same figures | all | `test` |
+| top-level cases, bit-exact against the reference model | 108 of 108 cases, the nine benchmark runs among them, in the instrumented run of a make ci rehearsal | all | `test` |
 | unit and top-level test targets | 15 of 15 test targets pass | all | `test` |
 | lint of the shipped file list, Verilator -Wall and slang | clean | clean | `lint` |
 | latches, combinational loops, undriven or multiply driven nets | none | none | `elab` |
-| line and branch coverage of `rtl/` | 97.7% of line points (879 of 900), 99.1% of branch points (1,104 of 1,114) | 90% each | `coverage` |
+| line and branch coverage of `rtl/` | 97.7% of line points (882 of 903), 99.1% of branch points (1,102 of 1,112) | 90% each | `coverage` |
 | cover points of the test plan | 122 of 123, the other (`c_fill_dead_block`) a known issue with the reason it cannot be reached | all | `coverage` |
-| proofs at small sizes | 45 of 45 tasks pass, eight of them new in release 1.4 (three scheduler merge tasks at 4 and 8 slots, five bin buffer tasks at 4 entries and 4 bins, one of which proves the unit's own assertions) | all | `formal` |
-| mutants (deliberate one-line faults, each against its test) | 69 rows: 67 killed, 2 waived (m42, and m63, a reset value that reaches no output, waived in dv/mutants/waived.tsv) | at most 2 waived | `mutants` |
-| timing at the ASAP7 slow corner, whole top flattened | met with 68 ps to spare by the estimate, on a rotation multiply of the box pipe; 1,081,166 cells; netlist before repair -310.1 ps in an edge product of the triangle tester (other:timing-margin) | 2.604 ns | `synth` |
-| unit layouts at WC and BC, routed, netlist against RTL | 12 of 12 units route with no router violation, meet setup and hold at both corners and are proved equal; laid out again on release 1.4: xrt_intake with the bin buffer (WC +237.9 / +18.8 ps, BC +324.4 / +8.4 ps, 79,647 cells), xrt_ctrl, xrt_box (6 ps hold margin, 11,921 hold buffers against 30,177 at 10 ps), xrt_tri, and xrt_sched and xrt_trav with the new epoch count; the intake and control text changed after their layouts, proved equal by eqy (doc/layout.rst, other:layout-intake-text) | every unit | `pnr` |
+| proofs at small sizes | 45 of 45 tasks pass | all | `formal` |
+| mutants (deliberate one-line faults, each against its test) | 70 rows: 68 killed, 2 waived (m42, and m63, a reset value that reaches no output, waived in dv/mutants/waived.tsv) | at most 2 waived | `mutants` |
+| timing at the ASAP7 slow corner, whole top flattened | met with 29 ps to spare by the estimate, on a rotation multiply of the box pipe; 1,082,070 cells; netlist before repair -256.7 ps on the same multiply (other:timing-margin) | 2.604 ns | `synth` |
+| unit layouts at WC and BC, routed, netlist against RTL, with port drive and load | 12 of 12 units route with no router violation and no slew, capacitance or fanout violation, meet setup and hold at both corners and are proved equal; least WC setup slack +87.8 ps (xrt_fetch), least BC hold slack +4.1 ps (xrt_box); every port driven by a BUFx4 and loaded with an estimated route for setup and the limits, hold timed without them (doc/layout.rst, other:layout) | every unit | `pnr` |
+| top-level cases in the four-state simulator | 102 of 102 cases of the case list pass, in two runs (99, then the three random re-read cases) | all | `test-top-four-state` |
 | synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (23,806 cycles) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known, VERSION read | passes (37 cycles) | pass | `gate-reset` |
 | plain and instrumented builds, every printed figure of 14 cases | 14 of 14 agree | all | `build-check` |
