@@ -798,9 +798,9 @@ means:
 3. A procedural leaf goes out as a candidate. It is not a visit.
 4. Otherwise every line read is one visit, and a node of either format is
    one line. The exception is a triangle line read again after a candidate
-   (see Candidates and resume). Before each line, a ray whose visit count is VISIT_LIMIT or
-   more ends with VISIT_LIMIT. Then the count is incremented and the line is
-   checked against the window (WINDOW).
+   (see Candidates and resume). Before each line, a ray whose visit count is
+   VISIT_LIMIT or more ends with VISIT_LIMIT. Then the count is incremented
+   and the line is checked against the window (WINDOW).
 
 Node
 ~~~~
