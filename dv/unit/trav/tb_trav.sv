@@ -1306,7 +1306,7 @@ module tb_trav;
     expect_done(final_done(S, TAG, ST_STACK_OVERFLOW));
     expect_quiet("stack limit");
 
-    while (slot_axi_busy[S]) @(posedge clk);
+    free_slot(S);
     send_new(S, node_ref('hD800), '0, '0, F_10, TAG + 1);
     expect_op(start_op(S, TAG + 1));
     expect_hit(S, 1'b0, fresh(F_10));
