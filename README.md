@@ -195,7 +195,7 @@ figures of earlier releases are in the release notes.
 | synthesized whole top, four-state, one top-level case | case `ancestor_loop` passes (23,806 cycles) | pass | `gate-test` |
 | synthesized whole top from unknown state, control outputs known, VERSION read | passes (37 cycles) | pass | `gate-reset` |
 | plain and instrumented builds, every printed figure of 14 cases | 14 of 14 agree | all | `build-check` |
-| `make ci` on a clean clone with `.ci/run`, 8 cores | 1,087 s (18 minutes) with the install, on a machine with nothing else running: coverage 883 s then build-check 106 s, mutants 1,084 s, formal 1,014 s, lint 15 s, elab 1 s, side by side (other:ci-time) | about 30 minutes, met | `ci` |
+| `make ci` on a clean clone with `.ci/run`, 8 cores | 1,313 s (22 minutes) with the install, on a machine with little else running: coverage 967 s then build-check 173 s, mutants 1,309 s, formal 1,215 s, lint 19 s, elab 2 s, side by side (other:ci-time) | about 30 minutes, met | `ci` |
 
 ## Known issues
 
