@@ -118,7 +118,7 @@ gate-test: $(GATE_NETLIST)
 	$(TB_BUILD)/xrt_ref_test dv/tests/cases/$(GATE_CASE).cfg
 	seed=$$(sed -n 's/^seed *= *//p' dv/tests/cases/$(GATE_CASE).cfg); start=$$(date +%s); \
 	timeout $(GATE_TIMEOUT) $(call gate_sim,tb_top,$$seed) -D XRT_GATE_NETLIST $(filter-out dv/tb/tb_reads.sv,$(TB_SV)) \
-	  $(TB_REF_SRC) dv/tb/xrt_tb_dpi.c dv/tb/xrt_tb_regs.c -Idv/ref -Isw \
+	  $(TB_C_SRC) -Idv/ref -Isw \
 	  +case=dv/tests/cases/$(GATE_CASE).cfg > $(GATE_DIR)/$(GATE_CASE).log 2>&1; \
 	code=$$?; echo "$(GATE_CASE): $$(( $$(date +%s) - start )) s, exit $$code"; \
 	grep -E '^cycles|^MEASURE' $(GATE_DIR)/$(GATE_CASE).log; \

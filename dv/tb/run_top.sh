@@ -45,12 +45,12 @@ run_case() {
     if [ -z "$FOUR_STATE_SIM" ]; then
       echo "ERROR FOUR_STATE_SIM names no four-state simulator" > "$log"
       code=1
-    elif [ -z "$TB_SV" ]; then
-      echo "ERROR TB_SV names no testbench sources (make test-top-four-state sets it)" > "$log"
+    elif [ -z "$TB_SV" ] || [ -z "$TB_C_SRC" ]; then
+      echo "ERROR TB_SV or TB_C_SRC names no testbench sources (make test-top-four-state sets them)" > "$log"
       code=1
     else
-      timeout 900 $FOUR_STATE_SIM "$build" tb_top "$seed" -f rtl/xrt_top.f -f rtl/xrt_macros_sim.f $TB_SV \
-        dv/ref/xrt_ref.c dv/ref/xrt_scene.c dv/tb/xrt_tb_dpi.c dv/tb/xrt_tb_regs.c -Idv/ref -Isw \
+      timeout 900 $FOUR_STATE_SIM "$build" tb_top "$seed" -f rtl/xrt_top.f -f rtl/xrt_macros_sim.f $TB_SV $TB_C_SRC \
+        -Idv/ref -Isw \
         +case="$config" > "$log" 2>&1
       code=$?
     fi

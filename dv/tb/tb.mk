@@ -38,6 +38,7 @@ TB_VERILATOR_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TB_CC := gcc
 TB_CFLAGS := -std=gnu11 -O2 -g -Wall -Wextra -ffp-contract=off $(if $(TB_RING_ONLY),-DXRT_RING_ONLY)
 TB_REF_SRC := dv/ref/xrt_ref.c dv/ref/xrt_scene.c
+TB_C_SRC := $(TB_REF_SRC) dv/tb/xrt_tb_dpi.c dv/tb/xrt_tb_regs.c
 TB_SV := dv/tb/tb_sva.sv dv/tb/tb_latency.sv dv/tb/tb_waits.sv dv/tb/tb_reads.sv dv/tb/tb_top.sv
 TB_SV += dv/tb/tb_cover.sv
 TB_SV += dv/tb/tb_turns.sv
@@ -53,8 +54,7 @@ TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(or $(JOBS),8) -
 
 .PHONY: test-top test-top-four-state bench ref-test tb-build tb-force
 
-$(TB_BUILD)/libxrtdpi.a: $(TB_REF_SRC) dv/ref/xrt_ref.h dv/ref/xrt_scene.h dv/tb/xrt_tb_dpi.c \
-                        dv/tb/xrt_tb_regs.c sw/xrt_regs.h
+$(TB_BUILD)/libxrtdpi.a: $(TB_C_SRC) dv/ref/xrt_ref.h dv/ref/xrt_scene.h sw/xrt_regs.h
 	mkdir -p $(TB_BUILD)
 	$(TB_CC) $(TB_CFLAGS) -c dv/ref/xrt_ref.c -o $(TB_BUILD)/xrt_ref.o
 	$(TB_CC) $(TB_CFLAGS) -c dv/ref/xrt_scene.c -o $(TB_BUILD)/xrt_scene.o
@@ -138,7 +138,7 @@ bin-study: $(TB_BUILD)/xrt_cache_sim
 # The four-state run takes the testbench sources of the two-state build.
 test-top-four-state: $(TB_BUILD)/xrt_ref_test
 	mkdir -p $(TB_BUILD)/four_state
-	TB_SIM=four_state FOUR_STATE_SIM="$(FOUR_STATE_SIM)" TB_SV="$(TB_SV)" \
+	TB_SIM=four_state FOUR_STATE_SIM="$(FOUR_STATE_SIM)" TB_SV="$(TB_SV)" TB_C_SRC="$(TB_C_SRC)" \
 	  sh dv/tb/run_top.sh $(TB_BUILD)/four_state $(TB_KNOWN) $(TB_CASES)
 
 # BUILD CHECK
